@@ -1,0 +1,246 @@
+// AXI front end: skid buffers, burst splitting and W lane placement.
+module iocb_axi_front #(
+    parameter ADDR_WIDTH = 48,
+    parameter DATA_WIDTH = 512,
+    parameter ID_WIDTH = 8,
+    parameter WRITE_TRACKERS = 128,
+    parameter B_BURSTS = 128,
+    parameter R_BURSTS = 256
+) (
+    clk,
+    rst_n,
+    s_axi_awvalid,
+    s_axi_awready,
+    s_axi_awid,
+    s_axi_awaddr,
+    s_axi_awlen,
+    s_axi_awsize,
+    s_axi_awburst,
+    s_axi_awlock,
+    s_axi_awcache,
+    s_axi_awprot,
+    s_axi_awqos,
+    s_axi_awuser,
+    s_axi_wvalid,
+    s_axi_wready,
+    s_axi_wdata,
+    s_axi_wstrb,
+    s_axi_wlast,
+    s_axi_bvalid,
+    s_axi_bready,
+    s_axi_bid,
+    s_axi_bresp,
+    s_axi_arvalid,
+    s_axi_arready,
+    s_axi_arid,
+    s_axi_araddr,
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    s_axi_arlock,
+    s_axi_arcache,
+    s_axi_arprot,
+    s_axi_arqos,
+    s_axi_aruser,
+    s_axi_rvalid,
+    s_axi_rready,
+    s_axi_rid,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rlast,
+    s_axi_ruser,
+    aw_map_addr,
+    aw_map_type,
+    ar_map_addr,
+    ar_map_type,
+    m_wline_valid,
+    m_wline_ready,
+    m_wline_id,
+    m_wline_tag,
+    m_wline_relaxed,
+    m_wline_ido,
+    m_wline_poison,
+    m_wline_nosnoop,
+    m_wline_opcode,
+    m_wline_rtype,
+    m_wline_line,
+    m_wline_stamp,
+    m_wline_bidx,
+    m_wline_index,
+    m_rline_valid,
+    m_rline_ready,
+    m_rline_id,
+    m_rline_tag,
+    m_rline_relaxed,
+    m_rline_ido,
+    m_rline_nosnoop,
+    m_rline_opcode,
+    m_rline_rtype,
+    m_rline_line,
+    m_rline_mask,
+    m_rline_stamp,
+    m_rline_rbidx,
+    m_bburst_valid,
+    m_bburst_ready,
+    m_bburst_id,
+    m_bburst_lines,
+    m_bburst_resp,
+    m_bburst_index,
+    m_rburst_valid,
+    m_rburst_ready,
+    m_rburst_id,
+    m_rburst_addr,
+    m_rburst_len,
+    m_rburst_size,
+    m_rburst_burst,
+    m_rburst_lines,
+    m_rburst_resp,
+    m_rburst_index,
+    m_obuf_write_valid,
+    m_obuf_write_index,
+    m_obuf_write_data,
+    m_obuf_write_mask,
+    m_line_done_valid,
+    m_line_done_index,
+    m_line_done_mask,
+    s_b_valid,
+    s_b_ready,
+    s_b_id,
+    s_b_resp,
+    s_r_valid,
+    s_r_ready,
+    s_r_id,
+    s_r_data,
+    s_r_resp,
+    s_r_last,
+    s_r_poison,
+    err_valid,
+    err_type,
+    err_addr,
+    err_id,
+    err_tag
+);
+
+  `include "iocb_defs.vh"
+
+  localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
+  localparam R_INDEX_WIDTH = $clog2(R_BURSTS);
+  localparam STRB_WIDTH = DATA_WIDTH / 8;
+  localparam LINE_COUNT_WIDTH = IOCB_PAGE_OFFSET - IOCB_LINE_OFFSET + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_axi_awvalid;
+  output wire s_axi_awready;
+  input wire [ID_WIDTH-1:0] s_axi_awid;
+  input wire [ADDR_WIDTH-1:0] s_axi_awaddr;
+  input wire [IOCB_AXI_LEN_WIDTH-1:0] s_axi_awlen;
+  input wire [IOCB_AXI_SIZE_WIDTH-1:0] s_axi_awsize;
+  input wire [IOCB_AXI_BURST_WIDTH-1:0] s_axi_awburst;
+  input wire s_axi_awlock;
+  input wire [IOCB_AXI_CACHE_WIDTH-1:0] s_axi_awcache;
+  input wire [IOCB_AXI_PROT_WIDTH-1:0] s_axi_awprot;
+  input wire [IOCB_AXI_QOS_WIDTH-1:0] s_axi_awqos;
+  input wire [IOCB_AXUSER_WIDTH-1:0] s_axi_awuser;
+  input wire s_axi_wvalid;
+  output wire s_axi_wready;
+  input wire [DATA_WIDTH-1:0] s_axi_wdata;
+  input wire [STRB_WIDTH-1:0] s_axi_wstrb;
+  input wire s_axi_wlast;
+  output wire s_axi_bvalid;
+  input wire s_axi_bready;
+  output wire [ID_WIDTH-1:0] s_axi_bid;
+  output wire [IOCB_AXI_RESP_WIDTH-1:0] s_axi_bresp;
+  input wire s_axi_arvalid;
+  output wire s_axi_arready;
+  input wire [ID_WIDTH-1:0] s_axi_arid;
+  input wire [ADDR_WIDTH-1:0] s_axi_araddr;
+  input wire [IOCB_AXI_LEN_WIDTH-1:0] s_axi_arlen;
+  input wire [IOCB_AXI_SIZE_WIDTH-1:0] s_axi_arsize;
+  input wire [IOCB_AXI_BURST_WIDTH-1:0] s_axi_arburst;
+  input wire s_axi_arlock;
+  input wire [IOCB_AXI_CACHE_WIDTH-1:0] s_axi_arcache;
+  input wire [IOCB_AXI_PROT_WIDTH-1:0] s_axi_arprot;
+  input wire [IOCB_AXI_QOS_WIDTH-1:0] s_axi_arqos;
+  input wire [IOCB_AXUSER_WIDTH-1:0] s_axi_aruser;
+  output wire s_axi_rvalid;
+  input wire s_axi_rready;
+  output wire [ID_WIDTH-1:0] s_axi_rid;
+  output wire [DATA_WIDTH-1:0] s_axi_rdata;
+  output wire [IOCB_AXI_RESP_WIDTH-1:0] s_axi_rresp;
+  output wire s_axi_rlast;
+  output wire [IOCB_RUSER_WIDTH-1:0] s_axi_ruser;
+  output wire [ADDR_WIDTH-1:0] aw_map_addr;
+  input wire [IOCB_RTYPE_WIDTH-1:0] aw_map_type;
+  output wire [ADDR_WIDTH-1:0] ar_map_addr;
+  input wire [IOCB_RTYPE_WIDTH-1:0] ar_map_type;
+  output wire m_wline_valid;
+  input wire m_wline_ready;
+  output wire [ID_WIDTH-1:0] m_wline_id;
+  output wire [IOCB_TAG_WIDTH-1:0] m_wline_tag;
+  output wire m_wline_relaxed;
+  output wire m_wline_ido;
+  output wire m_wline_poison;
+  output wire m_wline_nosnoop;
+  output wire [IOCB_OPCODE_WIDTH-1:0] m_wline_opcode;
+  output wire [IOCB_RTYPE_WIDTH-1:0] m_wline_rtype;
+  output wire [LINE_ADDR_WIDTH-1:0] m_wline_line;
+  output wire [IOCB_STAMP_WIDTH-1:0] m_wline_stamp;
+  output wire [B_INDEX_WIDTH-1:0] m_wline_bidx;
+  input wire [WT_INDEX_WIDTH-1:0] m_wline_index;
+  output wire m_rline_valid;
+  input wire m_rline_ready;
+  output wire [ID_WIDTH-1:0] m_rline_id;
+  output wire [IOCB_TAG_WIDTH-1:0] m_rline_tag;
+  output wire m_rline_relaxed;
+  output wire m_rline_ido;
+  output wire m_rline_nosnoop;
+  output wire [IOCB_OPCODE_WIDTH-1:0] m_rline_opcode;
+  output wire [IOCB_RTYPE_WIDTH-1:0] m_rline_rtype;
+  output wire [LINE_ADDR_WIDTH-1:0] m_rline_line;
+  output wire [IOCB_LINE_BYTES-1:0] m_rline_mask;
+  output wire [IOCB_STAMP_WIDTH-1:0] m_rline_stamp;
+  output wire [R_INDEX_WIDTH-1:0] m_rline_rbidx;
+  output wire m_bburst_valid;
+  input wire m_bburst_ready;
+  output wire [ID_WIDTH-1:0] m_bburst_id;
+  output wire [LINE_COUNT_WIDTH-1:0] m_bburst_lines;
+  output wire [IOCB_AXI_RESP_WIDTH-1:0] m_bburst_resp;
+  input wire [B_INDEX_WIDTH-1:0] m_bburst_index;
+  output wire m_rburst_valid;
+  input wire m_rburst_ready;
+  output wire [ID_WIDTH-1:0] m_rburst_id;
+  output wire [IOCB_PAGE_OFFSET-1:0] m_rburst_addr;
+  output wire [IOCB_AXI_LEN_WIDTH-1:0] m_rburst_len;
+  output wire [IOCB_AXI_SIZE_WIDTH-1:0] m_rburst_size;
+  output wire [IOCB_AXI_BURST_WIDTH-1:0] m_rburst_burst;
+  output wire [LINE_COUNT_WIDTH-1:0] m_rburst_lines;
+  output wire [IOCB_AXI_RESP_WIDTH-1:0] m_rburst_resp;
+  input wire [R_INDEX_WIDTH-1:0] m_rburst_index;
+  output wire m_obuf_write_valid;
+  output wire [WT_INDEX_WIDTH-1:0] m_obuf_write_index;
+  output wire [IOCB_LINE_WIDTH-1:0] m_obuf_write_data;
+  output wire [IOCB_LINE_WIDTH-1:0] m_obuf_write_mask;
+  output wire m_line_done_valid;
+  output wire [WT_INDEX_WIDTH-1:0] m_line_done_index;
+  output wire [IOCB_LINE_BYTES-1:0] m_line_done_mask;
+  input wire s_b_valid;
+  output wire s_b_ready;
+  input wire [ID_WIDTH-1:0] s_b_id;
+  input wire [IOCB_AXI_RESP_WIDTH-1:0] s_b_resp;
+  input wire s_r_valid;
+  output wire s_r_ready;
+  input wire [ID_WIDTH-1:0] s_r_id;
+  input wire [DATA_WIDTH-1:0] s_r_data;
+  input wire [IOCB_AXI_RESP_WIDTH-1:0] s_r_resp;
+  input wire s_r_last;
+  input wire s_r_poison;
+  output wire err_valid;
+  output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
+  output wire [ADDR_WIDTH-1:0] err_addr;
+  output wire [ID_WIDTH-1:0] err_id;
+  output wire [IOCB_TAG_WIDTH-1:0] err_tag;
+
+endmodule
