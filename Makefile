@@ -1,0 +1,115 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DELETE_ON_ERROR:
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+BUILDS := small mid full
+TOP := iocb_top
+BUILD_DIR := build
+WAIVERS := rtl/iocb_waivers.vlt
+ASSERTIONS := dv/assert/iocb_assert.f
+MACRO_MODELS := rtl/common/asap7/fakeregfile_128x64.v rtl/common/asap7/fakeregfile_64x64.v
+FULL_PARAMETERS = $(shell grep -- '^-G' rtl/iocb_full.f)
+
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique --quiet
+TEST_TIMEOUT ?= 900
+
+.PHONY: all lint elab test model clean FORCE
+
+all: lint test elab
+
+# LINT
+LINT_TARGETS := $(addprefix lint-verilator-,$(BUILDS)) lint-verilator-asap7 \
+	$(addprefix lint-slang-,$(BUILDS))
+
+.PHONY: $(LINT_TARGETS)
+
+lint: $(LINT_TARGETS)
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	$(VERILATOR) --lint-only --quiet -Wall --top-module $(TOP) $(WAIVERS) -f rtl/iocb_$*.f
+
+lint-verilator-asap7:
+	$(VERILATOR) --lint-only --quiet -Wall --top-module $(TOP) $(WAIVERS) $(FULL_PARAMETERS) \
+		-f rtl/iocb_asap7.f $(MACRO_MODELS)
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	$(SLANG) --quiet --top $(TOP) -Wextra -Werror -f rtl/iocb_$*.f
+
+# ELABORATION
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+
+ELAB_SCRIPT = read_slang -f rtl/iocb_$*.f --top $(TOP); \
+	hierarchy -check -top $(TOP); \
+	proc; \
+	flatten; \
+	select -set latches t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+	tee -q -o $(BUILD_DIR)/elab/$*.latches select -list @latches %co:+[Q] w:* %i; \
+	select -assert-none @latches; \
+	check -assert
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@rm -f $(BUILD_DIR)/elab/$*.latches
+	@echo "yosys elaboration of the $* build"
+	@$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
+		|| { grep -E '^(ERROR|Warning)|error:' $(BUILD_DIR)/elab/$*.log | head -40; \
+		     if [[ -s $(BUILD_DIR)/elab/$*.latches ]]; then \
+		       echo "latches drive:"; sort -u $(BUILD_DIR)/elab/$*.latches | head -40; \
+		     fi; \
+		     exit 1; }
+
+# TESTS
+# Every line of dv/tests.list names a test, its build, the file list of its
+# testbench, its seed and any further plusargs. File list names must be unique
+# because each gives its simulation folder its name.
+TEST_LINES := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' \
+	-e 's/^[[:space:]]*//' -e 's/[[:space:]]\+/|/g' dv/tests.list)
+
+test_field = $(word $(2),$(subst |, ,$(1)))
+test_rest = $(wordlist 5,99,$(subst |, ,$(1)))
+tb_name = $(basename $(notdir $(1)))
+
+define TEST_RULES
+TEST_NAMES += $(call test_field,$(1),1)
+TB_FILE_$(call tb_name,$(call test_field,$(1),3)) := $(call test_field,$(1),3)
+
+.PHONY: test-$(call test_field,$(1),1)
+test-$(call test_field,$(1),1): \
+		$(BUILD_DIR)/sim/$(call test_field,$(1),2)/$(call tb_name,$(call test_field,$(1),3))/sim
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $(call test_field,$(1),1) $$< \
+		$(call test_field,$(1),4) $(call test_rest,$(1))
+endef
+
+$(foreach line,$(TEST_LINES),$(eval $(call TEST_RULES,$(line))))
+
+build_files = $(if $(filter none,$(1)),,-f rtl/iocb_$(1).f)
+
+# Verilator is run every time and skips the work itself when no input has
+# changed. A model that does not build is left without a binary, and its
+# tests then fail in the runner instead of stopping the other tests.
+$(BUILD_DIR)/sim/%/sim: FORCE
+	@mkdir -p $(@D)
+	+@$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) -o sim $(WAIVERS) +incdir+rtl/include \
+		$(call build_files,$(word 1,$(subst /, ,$*))) \
+		-f $(ASSERTIONS) -f $(TB_FILE_$(notdir $*)) > $(@D)/build.log 2>&1 \
+		|| { rm -f $@; echo "BUILD FAILED $* (see $(@D)/build.log)"; }
+
+test: $(addprefix test-,$(TEST_NAMES))
+	@scripts/test_summary.sh $(TEST_NAMES)
+
+# MODEL CHECKING
+model:
+	$(MAKE) -C model model
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:
