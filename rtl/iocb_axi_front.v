@@ -243,4 +243,285 @@ module iocb_axi_front #(
   output wire [ID_WIDTH-1:0] err_id;
   output wire [IOCB_TAG_WIDTH-1:0] err_tag;
 
+  localparam PENDING = 4;  // bursts each channel reports to the other
+  localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH;
+  localparam B_SKID_WIDTH = ID_WIDTH + IOCB_AXI_RESP_WIDTH;
+  localparam R_SKID_WIDTH = ID_WIDTH + DATA_WIDTH + IOCB_AXI_RESP_WIDTH + 1 + IOCB_RUSER_WIDTH;
+
+  // AxLOCK, AxCACHE, AxPROT and AxQOS are accepted and ignored.
+  wire [2*(1+IOCB_AXI_CACHE_WIDTH+IOCB_AXI_PROT_WIDTH+IOCB_AXI_QOS_WIDTH)-1:0] attributes_unused;
+
+  assign attributes_unused = {
+    s_axi_awlock,
+    s_axi_awcache,
+    s_axi_awprot,
+    s_axi_awqos,
+    s_axi_arlock,
+    s_axi_arcache,
+    s_axi_arprot,
+    s_axi_arqos
+  };
+
+  // ACCEPTANCE STAMPS
+  reg [IOCB_STAMP_WIDTH-1:0] stamp_reg;
+
+  wire aw_fire;
+  wire ar_fire;
+  wire [IOCB_STAMP_WIDTH-1:0] aw_stamp;
+  wire [IOCB_STAMP_WIDTH-1:0] ar_stamp;
+
+  assign aw_fire = s_axi_awvalid && s_axi_awready;
+  assign ar_fire = s_axi_arvalid && s_axi_arready;
+  assign aw_stamp = stamp_reg;
+  assign ar_stamp = stamp_reg + {{(IOCB_STAMP_WIDTH - 1) {1'b0}}, aw_fire};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_reg <= {IOCB_STAMP_WIDTH{1'b0}};
+    end else begin
+      stamp_reg <= ar_stamp + {{(IOCB_STAMP_WIDTH - 1) {1'b0}}, ar_fire};
+    end
+  end
+
+  // WRITE ADDRESS
+  wire [PENDING-1:0] aw_pending_valid;
+  wire [PENDING*ID_WIDTH-1:0] aw_pending_id;
+  wire [PENDING*IOCB_STAMP_WIDTH-1:0] aw_pending_stamp;
+  wire [PENDING-1:0] ar_pending_valid;
+  wire [PENDING*ID_WIDTH-1:0] ar_pending_id;
+  wire [PENDING*IOCB_STAMP_WIDTH-1:0] ar_pending_stamp;
+  wire [IOCB_LINE_BYTES-1:0] aw_mask_unused;
+  wire aw_line_drop;
+  wire [IOCB_LINE_OFFSET-1:0] aw_line_offset;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_line_size;
+  wire [IOCB_LINE_OFFSET-1:0] aw_line_wrap;
+  wire [BEAT_COUNT_WIDTH-1:0] aw_line_beats;
+  wire [IOCB_PAGE_OFFSET-1:0] aw_addr_unused;
+  wire [IOCB_AXI_LEN_WIDTH-1:0] aw_burst_len;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_size_unused;
+  wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_unused;
+  wire route_ready;
+  wire aw_err_valid;
+  wire [IOCB_ERR_TYPE_WIDTH-1:0] aw_err_type;
+  wire [ADDR_WIDTH-1:0] aw_err_addr;
+  wire [ID_WIDTH-1:0] aw_err_id;
+  wire [IOCB_TAG_WIDTH-1:0] aw_err_tag;
+
+  iocb_axi_front_split #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
+      .INDEX_WIDTH(B_INDEX_WIDTH),
+      .WRITE(1)
+  ) u_aw_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_axi_awvalid),
+      .s_ready(s_axi_awready),
+      .s_id(s_axi_awid),
+      .s_addr(s_axi_awaddr),
+      .s_len(s_axi_awlen),
+      .s_size(s_axi_awsize),
+      .s_burst(s_axi_awburst),
+      .s_user(s_axi_awuser),
+      .s_stamp(aw_stamp),
+      .map_addr(aw_map_addr),
+      .map_type(aw_map_type),
+      .pending_valid(aw_pending_valid),
+      .pending_id(aw_pending_id),
+      .pending_stamp(aw_pending_stamp),
+      .other_valid(ar_pending_valid),
+      .other_id(ar_pending_id),
+      .other_stamp(ar_pending_stamp),
+      .m_line_valid(m_wline_valid),
+      .m_line_ready(m_wline_ready),
+      .m_line_id(m_wline_id),
+      .m_line_tag(m_wline_tag),
+      .m_line_relaxed(m_wline_relaxed),
+      .m_line_ido(m_wline_ido),
+      .m_line_poison(m_wline_poison),
+      .m_line_nosnoop(m_wline_nosnoop),
+      .m_line_opcode(m_wline_opcode),
+      .m_line_rtype(m_wline_rtype),
+      .m_line_line(m_wline_line),
+      .m_line_mask(aw_mask_unused),
+      .m_line_stamp(m_wline_stamp),
+      .m_line_bidx(m_wline_bidx),
+      .m_line_drop(aw_line_drop),
+      .m_line_offset(aw_line_offset),
+      .m_line_size(aw_line_size),
+      .m_line_wrap(aw_line_wrap),
+      .m_line_beats(aw_line_beats),
+      .m_burst_valid(m_bburst_valid),
+      .m_burst_ready(m_bburst_ready),
+      .m_burst_id(m_bburst_id),
+      .m_burst_addr(aw_addr_unused),
+      .m_burst_len(aw_burst_len),
+      .m_burst_size(aw_size_unused),
+      .m_burst_burst(aw_burst_unused),
+      .m_burst_lines(m_bburst_lines),
+      .m_burst_resp(m_bburst_resp),
+      .m_burst_index(m_bburst_index),
+      .drop_ready(route_ready),
+      .err_valid(aw_err_valid),
+      .err_taken(aw_err_valid),
+      .err_type(aw_err_type),
+      .err_addr(aw_err_addr),
+      .err_id(aw_err_id),
+      .err_tag(aw_err_tag)
+  );
+
+  // READ ADDRESS
+  wire ar_poison_unused;
+  wire ar_drop_unused;
+  wire [IOCB_LINE_OFFSET-1:0] ar_offset_unused;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] ar_size_unused;
+  wire [IOCB_LINE_OFFSET-1:0] ar_wrap_unused;
+  wire [BEAT_COUNT_WIDTH-1:0] ar_beats_unused;
+  wire ar_err_valid;
+  wire ar_err_taken;
+  wire [IOCB_ERR_TYPE_WIDTH-1:0] ar_err_type;
+  wire [ADDR_WIDTH-1:0] ar_err_addr;
+  wire [ID_WIDTH-1:0] ar_err_id;
+  wire [IOCB_TAG_WIDTH-1:0] ar_err_tag;
+
+  iocb_axi_front_split #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
+      .INDEX_WIDTH(R_INDEX_WIDTH),
+      .WRITE(0)
+  ) u_ar_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_axi_arvalid),
+      .s_ready(s_axi_arready),
+      .s_id(s_axi_arid),
+      .s_addr(s_axi_araddr),
+      .s_len(s_axi_arlen),
+      .s_size(s_axi_arsize),
+      .s_burst(s_axi_arburst),
+      .s_user(s_axi_aruser),
+      .s_stamp(ar_stamp),
+      .map_addr(ar_map_addr),
+      .map_type(ar_map_type),
+      .pending_valid(ar_pending_valid),
+      .pending_id(ar_pending_id),
+      .pending_stamp(ar_pending_stamp),
+      .other_valid(aw_pending_valid),
+      .other_id(aw_pending_id),
+      .other_stamp(aw_pending_stamp),
+      .m_line_valid(m_rline_valid),
+      .m_line_ready(m_rline_ready),
+      .m_line_id(m_rline_id),
+      .m_line_tag(m_rline_tag),
+      .m_line_relaxed(m_rline_relaxed),
+      .m_line_ido(m_rline_ido),
+      .m_line_poison(ar_poison_unused),
+      .m_line_nosnoop(m_rline_nosnoop),
+      .m_line_opcode(m_rline_opcode),
+      .m_line_rtype(m_rline_rtype),
+      .m_line_line(m_rline_line),
+      .m_line_mask(m_rline_mask),
+      .m_line_stamp(m_rline_stamp),
+      .m_line_bidx(m_rline_rbidx),
+      .m_line_drop(ar_drop_unused),
+      .m_line_offset(ar_offset_unused),
+      .m_line_size(ar_size_unused),
+      .m_line_wrap(ar_wrap_unused),
+      .m_line_beats(ar_beats_unused),
+      .m_burst_valid(m_rburst_valid),
+      .m_burst_ready(m_rburst_ready),
+      .m_burst_id(m_rburst_id),
+      .m_burst_addr(m_rburst_addr),
+      .m_burst_len(m_rburst_len),
+      .m_burst_size(m_rburst_size),
+      .m_burst_burst(m_rburst_burst),
+      .m_burst_lines(m_rburst_lines),
+      .m_burst_resp(m_rburst_resp),
+      .m_burst_index(m_rburst_index),
+      .drop_ready(1'b1),
+      .err_valid(ar_err_valid),
+      .err_taken(ar_err_taken),
+      .err_type(ar_err_type),
+      .err_addr(ar_err_addr),
+      .err_id(ar_err_id),
+      .err_tag(ar_err_tag)
+  );
+
+  // LOCAL ERROR EVENTS
+  assign ar_err_taken = ar_err_valid && !aw_err_valid;
+  assign err_valid = aw_err_valid || ar_err_valid;
+  assign err_type = aw_err_valid ? aw_err_type : ar_err_type;
+  assign err_addr = aw_err_valid ? aw_err_addr : ar_err_addr;
+  assign err_id = aw_err_valid ? aw_err_id : ar_err_id;
+  assign err_tag = aw_err_valid ? aw_err_tag : ar_err_tag;
+
+  // W ROUTE
+  // Beats of a burst that completes locally are routed as one dropped entry.
+  wire wline_fire;
+  wire aw_drop_fire;
+  wire route_valid;
+
+  assign wline_fire = m_wline_valid && m_wline_ready;
+  assign aw_drop_fire = m_bburst_valid && m_bburst_ready && m_bburst_resp != IOCB_RESP_OKAY;
+  assign route_valid = wline_fire || aw_drop_fire;
+
+  iocb_axi_front_wdata #(
+      .DATA_WIDTH(DATA_WIDTH),
+      .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_wdata (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_route_valid(route_valid),
+      .s_route_ready(route_ready),
+      .s_route_drop(!wline_fire || aw_line_drop),
+      .s_route_index(m_wline_index),
+      .s_route_offset(aw_line_offset),
+      .s_route_size(aw_line_size),
+      .s_route_wrap(aw_line_wrap),
+      .s_route_beats(wline_fire ? aw_line_beats : aw_burst_len),
+      .m_obuf_write_valid(m_obuf_write_valid),
+      .m_obuf_write_index(m_obuf_write_index),
+      .m_obuf_write_data(m_obuf_write_data),
+      .m_obuf_write_mask(m_obuf_write_mask),
+      .m_line_done_valid(m_line_done_valid),
+      .m_line_done_index(m_line_done_index),
+      .m_line_done_mask(m_line_done_mask)
+  );
+
+  // B AND R SKID BUFFERS
+  iocb_skid_buffer #(
+      .WIDTH(B_SKID_WIDTH)
+  ) u_b_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_b_valid),
+      .s_ready(s_b_ready),
+      .s_data({s_b_id, s_b_resp}),
+      .m_valid(s_axi_bvalid),
+      .m_ready(s_axi_bready),
+      .m_data({s_axi_bid, s_axi_bresp})
+  );
+
+  iocb_skid_buffer #(
+      .WIDTH(R_SKID_WIDTH)
+  ) u_r_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_r_valid),
+      .s_ready(s_r_ready),
+      .s_data({s_r_id, s_r_data, s_r_resp, s_r_last, s_r_poison}),
+      .m_valid(s_axi_rvalid),
+      .m_ready(s_axi_rready),
+      .m_data({
+        s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_ruser[IOCB_RUSER_POISON_BIT]
+      })
+  );
+
 endmodule
