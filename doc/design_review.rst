@@ -1,0 +1,190 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+started, and the plan was reviewed again after the first fixes. Each case
+below is a concrete run through the plan that broke it. The architecture and
+the interface specification carry the fixes. A case whose test does not exist
+yet says so.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 32 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A 64-line AW on ID 3 is still being split when an AR on ID 3 to its
+       line 60 is accepted. The read is allocated within 4 cycles, sees only
+       the first lines in the same-line and ordering checks, and returns old
+       data. Device order across AR and AW broke the same way.
+     - high
+     - Order is order of acceptance. A read is not allocated while an
+       earlier write burst of its ID still has lines to allocate, and device
+       accesses are stamped at acceptance.
+     - test not written yet
+   * - R2
+     - W1 (full, line L) is retried, and W2 (partial, line L, same stream) is
+       granted. The home holds W1's re-request until L is written back, W2
+       cannot commit before W1, and no snoop arrives. A held snoop on a
+       granted head blocked by a barrier gives the same A/B deadlock.
+     - high
+     - A write asks for ownership only when nothing but its own stream's
+       order can stop its commit. Hold means the write may commit now under
+       every rule.
+     - test not written yet
+   * - R3
+     - An unpoisoned 8-byte write is merged into a poisoned line from
+       OWN_DATA, and the write-back goes out clean.
+     - high
+     - The write-back is poisoned if the burst or the grant data was
+       poisoned or the grant carried an error, and B and the log report it.
+     - test not written yet
+   * - R4
+     - Write N times out and completes with SLVERR, write N+1 commits, and
+       the late grant is returned empty. An observer sees N+1 with stale
+       data at N.
+     - high
+     - A write timeout only logs and raises the interrupt. The write keeps
+       waiting and commits in order. A read timeout completes with SLVERR
+       and drops the late data.
+     - test not written yet
+   * - R5
+     - On ID 5 an IDO write with tag U is outstanding when an IDO write with
+       tag T commits. A non-IDO read with tag U follows the tag list from T
+       and passes the first write, and a later non-IDO write commits before
+       it.
+     - high
+     - Every write is on its ID list and its ID-and-tag list. Requests
+       without IDO wait on the first, requests with IDO on the second.
+     - test not written yet
+   * - R6
+     - A new line finds tracker 5 as its stream's tail in the cycle tracker
+       5 commits and is freed. The next line gets tracker 5 and links behind
+       a write that waits for itself.
+     - high
+     - A tracker freed during the allocation compare is masked from the hits
+       and kept off the free list until the compare ends. The previous
+       cycle's allocation is compared on a bypass.
+     - test not written yet
+   * - R7
+     - Read R (ID 1, line X) is watched behind write A (ID 1, line Y). Write
+       W (ID 2, line X) commits without a snoop to the bridge. An observer
+       sees new X and old Y, and R, ordered after A, then returns old X. A
+       hold or release outcome missed the mark in the same way.
+     - high
+     - The bridge's own commit to a line marks watched reads of it before
+       their ordering point. A snoop-invalidate marks whatever the write
+       outcome.
+     - test not written yet
+   * - R8
+     - Grants for 100 lines of one stream return in reverse order while the
+       granted head of another stream is snooped. The held snoop waits about
+       100 commits. At the mid build 16 held snoops waited about 56 cycles.
+     - high
+     - A write with a parked snoop commits ahead of all others on a
+       reserved data credit, ownership buffer rows are one line wide, and
+       the snoop queue is at most 8 deep.
+     - test not written yet
+   * - R9
+     - A 128-way pick, successor lookup and eligibility update need about
+       2.6 ns against a 2.22 ns cycle. Split over two cycles, one stream
+       reaches 50% of the bus.
+     - high
+     - The committing write's successor is registered and commits in the
+       next cycle if granted, without arbitration. The full picker only
+       starts chains.
+     - test not written yet
+   * - R10
+     - A device write completion and a relaxed commit on one ID unlink in
+       one cycle. A read pointing at the second steps once onto the freed
+       first and hangs.
+     - high
+     - One write is unlinked per cycle across the block. Device completions
+       queue for the shared retire port.
+     - test not written yet
+   * - R11
+     - An ordered no-snoop write after a completion-based write waits a full
+       round trip, about 1% of the bus.
+     - medium
+     - No-snoop and non-coherent writes take the ownership path with an
+       attribute. Only device writes commit on completion.
+     - test not written yet
+   * - R12
+     - W rows and grant data merges share one write port. One-beat partial
+       writes need 1.8 writes per cycle, capping the stream at 50% to 71%.
+     - medium
+     - Grant data goes to its own RAM and is merged by the byte mask on the
+       write-back read path.
+     - test not written yet
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 32 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - W0 strict, W1 relaxed and W2 strict are in one stream. W1 and W2 are
+       granted while W0 waits. W1 commits and the chain commits W2, so W2 is
+       visible before W0.
+     - high
+     - The chain continues to a successor only if the committing write was
+       the oldest uncommitted write on the successor's list. Otherwise the
+       successor goes to the full picker.
+     - test not written yet
+   * - S2
+     - An atomic takes the last read tracker while a read burst has sent
+       some lines and waits for a tracker for the rest. The burst's R never
+       completes.
+     - high
+     - Atomics take read trackers only between AR bursts.
+     - test not written yet
+   * - S3
+     - A store-and-forward DMA reads 16 lines on ID 0 and then issues the
+       destination AW on ID 0, sending W only after the read completes.
+       With 8 read trackers the late read lines link to the new writes,
+       which wait for W, and the stream hangs.
+     - high
+     - Accepts are stamped, and a read line links only to writes accepted
+       before its AR.
+     - test not written yet
+   * - S4
+     - A snoop-share releases a granted write of line X. The home drops the
+       bridge from the sharers, so a later write to X by a core sends no
+       snoop, and a watched read of X returns stale data.
+     - high
+     - Every release marks every watched read of the line for replay.
+     - test not written yet
+   * - S5
+     - A core holds X dirty, and the bridge takes X with own-without-data.
+       If the home dropped the dirty copy, a release leaves memory stale.
+     - high
+     - The home collects and keeps dirty data before granting
+       own-without-data. Only the data transfer is omitted.
+     - test not written yet
+   * - S6
+     - Several snoops are held within 24 cycles, but only one data credit is
+       reserved. The second write-back waits for the home to return it and
+       misses the bound.
+     - high
+     - ``SNOOP_DEPTH`` data credits are reserved, and a snoop credit is
+       returned only once the data credit its write-back used has come back.
+     - test not written yet
+
+Protocol model findings
+-----------------------
+
+Findings of the protocol models take the same form, numbered from P1.

@@ -1,0 +1,9 @@
+Friarbird-IOCB
+==============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   architecture
+   design_review
