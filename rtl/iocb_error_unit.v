@@ -47,6 +47,10 @@ module iocb_error_unit #(
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
+  localparam INCREMENT_WIDTH = 3;
+  localparam PRESCALE_WIDTH = 8;
+  localparam [PRESCALE_WIDTH-1:0] PRESCALE_LAST = {PRESCALE_WIDTH{1'b1}};
+  localparam [IOCB_ERR_COUNT_WIDTH-1:0] COUNT_SATURATED = {IOCB_ERR_COUNT_WIDTH{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -83,5 +87,230 @@ module iocb_error_unit #(
   output wire [IOCB_TAG_WIDTH-1:0] log_tag;
   output wire [IOCB_ERR_TYPES*IOCB_ERR_COUNT_WIDTH-1:0] err_counts;
   output wire irq;
+
+  // SOURCE FIELDS
+  // Tracker events name a tracker, whose line, ID and tag are read from the
+  // flat vectors in the event cycle, before the tracker can be reused.
+  wire [LINE_ADDR_WIDTH-1:0] wt_line;
+  wire [LINE_ADDR_WIDTH-1:0] rt_line;
+  wire [ADDR_WIDTH-1:0] wt_addr;
+  wire [ADDR_WIDTH-1:0] rt_addr;
+  wire [ADDR_WIDTH-1:0] fp_addr;
+  wire [ID_WIDTH-1:0] wt_id;
+  wire [ID_WIDTH-1:0] rt_id;
+  wire [IOCB_TAG_WIDTH-1:0] wt_tag;
+  wire [IOCB_TAG_WIDTH-1:0] rt_tag;
+
+  assign wt_line = wt_line_flat[wt_err_index*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
+  assign rt_line = rt_line_flat[rt_err_index*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
+  assign wt_addr = {wt_line, {IOCB_LINE_OFFSET{1'b0}}};
+  assign rt_addr = {rt_line, {IOCB_LINE_OFFSET{1'b0}}};
+  assign fp_addr = {fp_err_line, {IOCB_LINE_OFFSET{1'b0}}};
+  assign wt_id   = wt_id_flat[wt_err_index*ID_WIDTH+:ID_WIDTH];
+  assign rt_id   = rt_id_flat[rt_err_index*ID_WIDTH+:ID_WIDTH];
+  assign wt_tag  = wt_tag_flat[wt_err_index*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH];
+  assign rt_tag  = rt_tag_flat[rt_err_index*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH];
+
+  // FIRST EVENT OF THE CYCLE
+  reg [IOCB_ERR_TYPE_WIDTH-1:0] first_type;
+  reg [ADDR_WIDTH-1:0] first_addr;
+  reg [ID_WIDTH-1:0] first_id;
+  reg [IOCB_TAG_WIDTH-1:0] first_tag;
+  wire any_event;
+
+  assign any_event = fe_err_valid || wt_err_valid || rt_err_valid || fp_err_valid;
+
+  always @* begin
+    first_type = fp_err_type;
+    first_addr = fp_addr;
+    first_id   = {ID_WIDTH{1'b0}};
+    first_tag  = {IOCB_TAG_WIDTH{1'b0}};
+
+    if (fe_err_valid) begin
+      first_type = fe_err_type;
+      first_addr = fe_err_addr;
+      first_id   = fe_err_id;
+      first_tag  = fe_err_tag;
+    end else if (wt_err_valid) begin
+      first_type = wt_err_type;
+      first_addr = wt_addr;
+      first_id   = wt_id;
+      first_tag  = wt_tag;
+    end else if (rt_err_valid) begin
+      first_type = rt_err_type;
+      first_addr = rt_addr;
+      first_id   = rt_id;
+      first_tag  = rt_tag;
+    end
+  end
+
+  // EVENTS PER TYPE
+  wire [IOCB_ERR_TYPES*INCREMENT_WIDTH-1:0] increment;
+  wire [IOCB_ERR_TYPES-1:0] type_seen;
+
+  genvar type_index;
+  generate
+    for (type_index = 0; type_index < IOCB_ERR_TYPES; type_index = type_index + 1) begin : g_type
+      localparam [IOCB_ERR_TYPE_WIDTH-1:0] TYPE_CODE = type_index;
+      wire [INCREMENT_WIDTH-1:0] fe_hit;
+      wire [INCREMENT_WIDTH-1:0] wt_hit;
+      wire [INCREMENT_WIDTH-1:0] rt_hit;
+      wire [INCREMENT_WIDTH-1:0] fp_hit;
+
+      assign fe_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, fe_err_valid && fe_err_type == TYPE_CODE};
+      assign wt_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, wt_err_valid && wt_err_type == TYPE_CODE};
+      assign rt_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, rt_err_valid && rt_err_type == TYPE_CODE};
+      assign fp_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, fp_err_valid && fp_err_type == TYPE_CODE};
+
+      assign increment[type_index*INCREMENT_WIDTH+:INCREMENT_WIDTH] = fe_hit + wt_hit + rt_hit + fp_hit;
+      assign type_seen[type_index] = |{fe_hit[0], wt_hit[0], rt_hit[0], fp_hit[0]};
+    end
+  endgenerate
+
+  // EVENT STAGE
+  reg event_valid_reg;
+  reg [IOCB_ERR_TYPE_WIDTH-1:0] event_type_reg;
+  reg [ADDR_WIDTH-1:0] event_addr_reg;
+  reg [ID_WIDTH-1:0] event_id_reg;
+  reg [IOCB_TAG_WIDTH-1:0] event_tag_reg;
+  reg [IOCB_ERR_TYPES*INCREMENT_WIDTH-1:0] increment_reg;
+  reg [IOCB_ERR_TYPES-1:0] type_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid_reg <= 1'b0;
+      increment_reg   <= {(IOCB_ERR_TYPES * INCREMENT_WIDTH) {1'b0}};
+      type_seen_reg   <= {IOCB_ERR_TYPES{1'b0}};
+    end else begin
+      event_valid_reg <= any_event;
+      increment_reg   <= increment;
+      type_seen_reg   <= type_seen;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (any_event) begin
+      event_type_reg <= first_type;
+      event_addr_reg <= first_addr;
+      event_id_reg   <= first_id;
+      event_tag_reg  <= first_tag;
+    end
+  end
+
+  // ERROR LOG
+  reg log_valid_reg;
+  reg [IOCB_ERR_TYPE_WIDTH-1:0] log_type_reg;
+  reg [ADDR_WIDTH-1:0] log_addr_reg;
+  reg [ID_WIDTH-1:0] log_id_reg;
+  reg [IOCB_TAG_WIDTH-1:0] log_tag_reg;
+  wire log_capture;
+
+  // A clear and a new error in the same cycle leave the new error logged.
+  assign log_capture = event_valid_reg && (!log_valid_reg || log_clear);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid_reg <= 1'b0;
+      log_type_reg <= {IOCB_ERR_TYPE_WIDTH{1'b0}};
+      log_addr_reg <= {ADDR_WIDTH{1'b0}};
+      log_id_reg <= {ID_WIDTH{1'b0}};
+      log_tag_reg <= {IOCB_TAG_WIDTH{1'b0}};
+    end else if (log_capture) begin
+      log_valid_reg <= 1'b1;
+      log_type_reg <= event_type_reg;
+      log_addr_reg <= event_addr_reg;
+      log_id_reg <= event_id_reg;
+      log_tag_reg <= event_tag_reg;
+    end else if (log_clear) begin
+      log_valid_reg <= 1'b0;
+    end
+  end
+
+  // COUNTERS
+  reg [IOCB_ERR_TYPES*IOCB_ERR_COUNT_WIDTH-1:0] counts_reg;
+  reg [IOCB_ERR_TYPES*IOCB_ERR_COUNT_WIDTH-1:0] counts_next;
+  reg [IOCB_ERR_COUNT_WIDTH:0] count_sum;
+  integer count_type;
+
+  always @* begin
+    for (count_type = 0; count_type < IOCB_ERR_TYPES; count_type = count_type + 1) begin
+      count_sum = {1'b0, counts_reg[count_type*IOCB_ERR_COUNT_WIDTH+:IOCB_ERR_COUNT_WIDTH]} +
+          {{(IOCB_ERR_COUNT_WIDTH + 1 - INCREMENT_WIDTH) {1'b0}},
+           increment_reg[count_type*INCREMENT_WIDTH+:INCREMENT_WIDTH]};
+      counts_next[count_type*IOCB_ERR_COUNT_WIDTH+:IOCB_ERR_COUNT_WIDTH] =
+          count_sum[IOCB_ERR_COUNT_WIDTH] ? COUNT_SATURATED : count_sum[IOCB_ERR_COUNT_WIDTH-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counts_reg <= {(IOCB_ERR_TYPES * IOCB_ERR_COUNT_WIDTH) {1'b0}};
+    end else begin
+      counts_reg <= counts_next;
+    end
+  end
+
+  // INTERRUPT
+  reg [IOCB_ERR_TYPES-1:0] int_status_reg;
+  reg irq_reg;
+
+  // A new error of a type wins over a clear of that type in the same cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      int_status_reg <= {IOCB_ERR_TYPES{1'b0}};
+      irq_reg <= 1'b0;
+    end else begin
+      int_status_reg <= (int_status_reg & ~int_clear) | type_seen_reg;
+      irq_reg <= |(int_status_reg & int_mask);
+    end
+  end
+
+  // TIMEOUT TICK
+  reg [PRESCALE_WIDTH-1:0] prescale_reg;
+  reg [IOCB_TIMEOUT_WIDTH-1:0] periods_reg;
+  reg period_done_reg;
+  reg tick_reg;
+  wire prescale_wrap;
+  wire [IOCB_TIMEOUT_WIDTH-1:0] periods_plus_one;
+
+  assign prescale_wrap = prescale_reg == PRESCALE_LAST;
+  assign periods_plus_one = periods_reg + 1'b1;
+
+  // The period compare is registered a cycle ahead of the prescaler wrap. A
+  // TIMEOUT write lands within one prescaler period, and a value below the
+  // count already reached ends the current period at the next wrap.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prescale_reg <= {PRESCALE_WIDTH{1'b0}};
+      periods_reg <= {IOCB_TIMEOUT_WIDTH{1'b0}};
+      period_done_reg <= 1'b0;
+      tick_reg <= 1'b0;
+    end else begin
+      prescale_reg <= prescale_reg + 1'b1;
+      period_done_reg <= periods_plus_one >= cfg_timeout;
+      tick_reg <= 1'b0;
+      if (cfg_timeout == {IOCB_TIMEOUT_WIDTH{1'b0}}) begin
+        periods_reg <= {IOCB_TIMEOUT_WIDTH{1'b0}};
+      end else if (prescale_wrap) begin
+        if (period_done_reg) begin
+          periods_reg <= {IOCB_TIMEOUT_WIDTH{1'b0}};
+          tick_reg <= 1'b1;
+        end else begin
+          periods_reg <= periods_plus_one;
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign timeout_tick = tick_reg;
+  assign int_status = int_status_reg;
+  assign log_valid = log_valid_reg;
+  assign log_type = log_type_reg;
+  assign log_addr = log_addr_reg;
+  assign log_id = log_id_reg;
+  assign log_tag = log_tag_reg;
+  assign err_counts = counts_reg;
+  assign irq = irq_reg;
 
 endmodule

@@ -32,6 +32,14 @@ module iocb_maint_atomic #(
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
   localparam DEV_INDEX_WIDTH = (RT_INDEX_WIDTH > WT_INDEX_WIDTH) ? RT_INDEX_WIDTH : WT_INDEX_WIDTH;
+  localparam DEVICE_DEPTH = WRITE_TRACKERS + READ_TRACKERS;
+  localparam POINTER_WIDTH = $clog2(DEVICE_DEPTH);
+  localparam COUNT_WIDTH = $clog2(DEVICE_DEPTH + 1);
+  localparam ENTRY_WIDTH = DEV_INDEX_WIDTH + 1;
+  localparam integer LAST_ENTRY = DEVICE_DEPTH - 1;
+  localparam [POINTER_WIDTH-1:0] LAST_SLOT = LAST_ENTRY[POINTER_WIDTH-1:0];
+  localparam BARRIERS = 4;
+  localparam BARRIER_INDEX_WIDTH = $clog2(BARRIERS);
 
   input wire clk;
   input wire rst_n;
@@ -53,5 +61,246 @@ module iocb_maint_atomic #(
   output wire [DEV_INDEX_WIDTH-1:0] dev_go_index;
   output wire bar_bdone_valid;
   output wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
+
+  // DEVICE ALLOCATIONS
+  wire write_device;
+  wire read_device;
+  reg [DEV_INDEX_WIDTH-1:0] write_index_wide;
+  reg [DEV_INDEX_WIDTH-1:0] read_index_wide;
+  reg first_valid;
+  reg [ENTRY_WIDTH-1:0] first_entry;
+  reg second_valid;
+  reg [ENTRY_WIDTH-1:0] second_entry;
+
+  assign write_device = wt_alloc_valid && wt_alloc_rtype == IOCB_RTYPE_DEVICE;
+  assign read_device  = rt_alloc_valid && rt_alloc_rtype == IOCB_RTYPE_DEVICE;
+
+  // A write and a read allocated in the same cycle are queued write first,
+  // because an AW accepted with an AR in one cycle is the older of the two.
+  always @* begin
+    write_index_wide = {DEV_INDEX_WIDTH{1'b0}};
+    write_index_wide[WT_INDEX_WIDTH-1:0] = wt_alloc_index;
+    read_index_wide = {DEV_INDEX_WIDTH{1'b0}};
+    read_index_wide[RT_INDEX_WIDTH-1:0] = rt_alloc_index;
+
+    first_valid = write_device || read_device;
+    first_entry = write_device ? {1'b1, write_index_wide} : {1'b0, read_index_wide};
+    second_valid = write_device && read_device;
+    second_entry = {1'b0, read_index_wide};
+  end
+
+  // DEVICE HEAD
+  reg head_valid_reg;
+  reg head_write_reg;
+  reg [DEV_INDEX_WIDTH-1:0] head_index_reg;
+  wire head_done;
+  wire head_open;
+
+  assign head_done = head_valid_reg && (head_write_reg ?
+      (wt_retire_valid && wt_retire_index == head_index_reg[WT_INDEX_WIDTH-1:0]) :
+      rt_device_done_valid);
+  assign head_open = !head_valid_reg || head_done;
+
+  // DEVICE QUEUE
+  reg [ENTRY_WIDTH-1:0] queue_reg[0:DEVICE_DEPTH-1];
+  reg [POINTER_WIDTH-1:0] write_pointer_reg;
+  reg [POINTER_WIDTH-1:0] read_pointer_reg;
+  reg [COUNT_WIDTH-1:0] count_reg;
+  wire queue_empty;
+  wire load_from_queue;
+  wire load_incoming;
+  wire push_first;
+  wire push_second;
+  wire [ENTRY_WIDTH-1:0] queue_head;
+  wire [POINTER_WIDTH-1:0] write_pointer_plus_one;
+  wire [POINTER_WIDTH-1:0] write_pointer_plus_two;
+  wire [POINTER_WIDTH-1:0] read_pointer_plus_one;
+  reg [ENTRY_WIDTH-1:0] push_low_entry;
+  reg [COUNT_WIDTH-1:0] count_next;
+
+  assign queue_empty = count_reg == {COUNT_WIDTH{1'b0}};
+  assign queue_head = queue_reg[read_pointer_reg];
+  assign load_from_queue = head_open && !queue_empty;
+  assign load_incoming = head_open && queue_empty && first_valid;
+  assign push_first = first_valid && !load_incoming;
+  assign push_second = second_valid;
+
+  assign write_pointer_plus_one = (write_pointer_reg == LAST_SLOT) ?
+      {POINTER_WIDTH{1'b0}} : write_pointer_reg + 1'b1;
+  assign write_pointer_plus_two = (write_pointer_plus_one == LAST_SLOT) ?
+      {POINTER_WIDTH{1'b0}} : write_pointer_plus_one + 1'b1;
+  assign read_pointer_plus_one = (read_pointer_reg == LAST_SLOT) ?
+      {POINTER_WIDTH{1'b0}} : read_pointer_reg + 1'b1;
+
+  always @* begin
+    push_low_entry = push_first ? first_entry : second_entry;
+    count_next = count_reg;
+    if (push_first) begin
+      count_next = count_next + 1'b1;
+    end
+    if (push_second) begin
+      count_next = count_next + 1'b1;
+    end
+    if (load_from_queue) begin
+      count_next = count_next - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer_reg <= {POINTER_WIDTH{1'b0}};
+      read_pointer_reg <= {POINTER_WIDTH{1'b0}};
+      count_reg <= {COUNT_WIDTH{1'b0}};
+    end else begin
+      count_reg <= count_next;
+      if (push_first && push_second) begin
+        write_pointer_reg <= write_pointer_plus_two;
+      end else if (push_first || push_second) begin
+        write_pointer_reg <= write_pointer_plus_one;
+      end
+      if (load_from_queue) begin
+        read_pointer_reg <= read_pointer_plus_one;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_first || push_second) begin
+      queue_reg[write_pointer_reg] <= push_low_entry;
+    end
+    if (push_first && push_second) begin
+      queue_reg[write_pointer_plus_one] <= second_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+      head_write_reg <= 1'b0;
+      head_index_reg <= {DEV_INDEX_WIDTH{1'b0}};
+    end else if (load_from_queue) begin
+      head_valid_reg <= 1'b1;
+      {head_write_reg, head_index_reg} <= queue_head;
+    end else if (load_incoming) begin
+      head_valid_reg <= 1'b1;
+      {head_write_reg, head_index_reg} <= first_entry;
+    end else if (head_done) begin
+      head_valid_reg <= 1'b0;
+    end
+  end
+
+  assign dev_go_valid = head_valid_reg;
+  assign dev_go_write = head_write_reg;
+  assign dev_go_index = head_index_reg;
+
+  // BARRIER TABLE
+  reg [BARRIERS-1:0] barrier_valid_reg;
+  reg [BARRIERS-1:0] barrier_clear_reg;  // dependency vector empty
+  reg [B_INDEX_WIDTH-1:0] barrier_bidx_reg[0:BARRIERS-1];
+  reg [WRITE_TRACKERS-1:0] barrier_depend_reg[0:BARRIERS-1];
+  wire [BARRIERS-1:0] done_pick;
+  wire done_valid;
+  wire [BARRIER_INDEX_WIDTH-1:0] done_index;
+  wire [BARRIERS-1:0] alloc_pick;
+  wire entry_free;
+  wire [BARRIERS-1:0] barrier_alloc;
+
+  iocb_priority_picker #(
+      .N(BARRIERS)
+  ) u_done_picker (
+      .request(barrier_valid_reg & barrier_clear_reg),
+      .grant  (done_pick),
+      .valid  (done_valid)
+  );
+
+  iocb_onehot_encoder #(
+      .N(BARRIERS)
+  ) u_done_encoder (
+      .onehot(done_pick),
+      .index (done_index)
+  );
+
+  iocb_priority_picker #(
+      .N(BARRIERS)
+  ) u_alloc_picker (
+      .request(~barrier_valid_reg),
+      .grant  (alloc_pick),
+      .valid  (entry_free)
+  );
+
+  // With all four entries busy a new barrier is dropped, because bar_alloc
+  // has no ready. The ordering table must hold barriers back before that.
+  assign barrier_alloc = alloc_pick & {BARRIERS{bar_alloc_valid && entry_free}};
+
+  genvar barrier;
+  generate
+    for (barrier = 0; barrier < BARRIERS; barrier = barrier + 1) begin : g_barrier
+      wire [WRITE_TRACKERS-1:0] depend_next;
+
+      assign depend_next = barrier_alloc[barrier] ? wt_busy : (barrier_depend_reg[barrier] & wt_busy);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          barrier_valid_reg[barrier]  <= 1'b0;
+          barrier_clear_reg[barrier]  <= 1'b0;
+          barrier_depend_reg[barrier] <= {WRITE_TRACKERS{1'b0}};
+          barrier_bidx_reg[barrier]   <= {B_INDEX_WIDTH{1'b0}};
+        end else begin
+          barrier_depend_reg[barrier] <= depend_next;
+          barrier_clear_reg[barrier]  <= ~|depend_next;
+          if (barrier_alloc[barrier]) begin
+            barrier_valid_reg[barrier] <= 1'b1;
+            barrier_bidx_reg[barrier]  <= bar_alloc_bidx;
+          end else if (done_pick[barrier]) begin
+            barrier_valid_reg[barrier] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // BARRIER COMPLETION
+  reg bdone_valid_reg;
+  reg [B_INDEX_WIDTH-1:0] bdone_bidx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bdone_valid_reg <= 1'b0;
+      bdone_bidx_reg  <= {B_INDEX_WIDTH{1'b0}};
+    end else begin
+      bdone_valid_reg <= done_valid;
+      if (done_valid) begin
+        bdone_bidx_reg <= barrier_bidx_reg[done_index];
+      end
+    end
+  end
+
+  assign bar_bdone_valid = bdone_valid_reg;
+  assign bar_bdone_bidx  = bdone_bidx_reg;
+
+  // BLOCKED WRITES
+  // Each write keeps the set of barriers that were incomplete when it was
+  // allocated. A barrier leaves every set in the cycle its bdone is sent.
+  reg  [BARRIERS-1:0] write_wait_reg[0:WRITE_TRACKERS-1];
+  wire [BARRIERS-1:0] still_open;
+
+  assign still_open = barrier_valid_reg & ~done_pick;
+
+  genvar write;
+  generate
+    for (write = 0; write < WRITE_TRACKERS; write = write + 1) begin : g_write
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_wait_reg[write] <= {BARRIERS{1'b0}};
+        end else if (wt_alloc_valid && wt_alloc_index == write) begin
+          write_wait_reg[write] <= still_open;
+        end else begin
+          write_wait_reg[write] <= write_wait_reg[write] & ~done_pick;
+        end
+      end
+
+      assign wt_barrier_blocked[write] = |write_wait_reg[write];
+    end
+  endgenerate
 
 endmodule

@@ -3,3 +3,7 @@ dv/assert/iocb_fifo_checker.sv
 dv/assert/iocb_ram_1r1w_checker.sv
 dv/assert/iocb_common_bind.sv
 dv/assert/iocb_axi_front_checker.sv
+dv/assert/iocb_addr_map_checker.sv
+dv/assert/iocb_apb_regs_checker.sv
+dv/assert/iocb_error_unit_checker.sv
+dv/assert/iocb_maint_atomic_checker.sv

@@ -1,0 +1,212 @@
+module iocb_error_unit_checker #(
+    parameter int ADDR_WIDTH = 48,
+    parameter int ID_WIDTH = 8,
+    parameter int ERR_TYPES = 10,
+    parameter int TYPE_WIDTH = 4,
+    parameter int COUNT_WIDTH = 16,
+    parameter int TIMEOUT_WIDTH = 16,
+    parameter int TAG_WIDTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fe_err_valid,
+    input logic [TYPE_WIDTH-1:0] fe_err_type,
+    input logic wt_err_valid,
+    input logic [TYPE_WIDTH-1:0] wt_err_type,
+    input logic rt_err_valid,
+    input logic [TYPE_WIDTH-1:0] rt_err_type,
+    input logic fp_err_valid,
+    input logic [TYPE_WIDTH-1:0] fp_err_type,
+    input logic [TIMEOUT_WIDTH-1:0] cfg_timeout,
+    input logic [ERR_TYPES-1:0] int_mask,
+    input logic [ERR_TYPES-1:0] int_clear,
+    input logic log_clear,
+    input logic timeout_tick,
+    input logic [ERR_TYPES-1:0] int_status,
+    input logic log_valid,
+    input logic [TYPE_WIDTH-1:0] log_type,
+    input logic [ADDR_WIDTH-1:0] log_addr,
+    input logic [ID_WIDTH-1:0] log_id,
+    input logic [TAG_WIDTH-1:0] log_tag,
+    input logic [ERR_TYPES*COUNT_WIDTH-1:0] err_counts,
+    input logic irq
+);
+
+  localparam int TICK_PRESCALE = 256;
+  localparam logic [COUNT_WIDTH-1:0] SATURATED = '1;
+
+  logic reset_seen;
+  logic [ERR_TYPES-1:0] arrived;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    arrived = '0;
+    if (fe_err_valid && fe_err_type < ERR_TYPES) arrived[fe_err_type] = 1'b1;
+    if (wt_err_valid && wt_err_type < ERR_TYPES) arrived[wt_err_type] = 1'b1;
+    if (rt_err_valid && rt_err_type < ERR_TYPES) arrived[rt_err_type] = 1'b1;
+    if (fp_err_valid && fp_err_type < ERR_TYPES) arrived[fp_err_type] = 1'b1;
+  end
+
+  // verilog_format: off
+  // EVENT TYPES
+  types_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fe_err_valid || fe_err_type < ERR_TYPES) && (!wt_err_valid || wt_err_type < ERR_TYPES) &&
+      (!rt_err_valid || rt_err_type < ERR_TYPES) && (!fp_err_valid || fp_err_type < ERR_TYPES))
+  else $error("%m: error event with a type outside the %0d known types", ERR_TYPES);
+
+  // INTERRUPT STATUS
+  // Status, log and counts trail the events by the two stages of the unit. A
+  // new error of a type wins over a clear of that type in the same cycle.
+  status_update :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(rst_n) && $past(rst_n, 2) |->
+      int_status == (($past(int_status) & ~$past(int_clear)) | $past(arrived, 2)))
+  else $error("%m: INT_STATUS %h after %h with clear %h and errors %h", int_status,
+              $past(int_status), $past(int_clear), $past(arrived, 2));
+
+  irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(rst_n) |-> irq == |($past(int_status) & $past(int_mask)))
+  else $error("%m: irq %0b does not follow INT_STATUS and INT_MASK", irq);
+
+  // LOG
+  log_holds_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid && !log_clear |=> log_valid && $stable(log_type) && $stable(log_addr) &&
+                                  $stable(log_id) && $stable(log_tag))
+  else $error("%m: error log changed while valid and not cleared");
+
+  log_fills_on_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(rst_n) && $past(rst_n, 2) && $rose(log_valid) |-> $past(arrived != '0, 2))
+  else $error("%m: error log filled without an error");
+
+  log_keeps_late_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(rst_n) && $past(rst_n, 2) && $past(arrived != '0, 2) |-> log_valid)
+  else $error("%m: error log empty after an error");
+  // verilog_format: on
+
+  // COUNTERS
+  // The counts are checked procedurally, because $past inside a generate
+  // loop returns wrong history in Verilator 5.052.
+  int events[ERR_TYPES];
+  int events_reg[ERR_TYPES];
+  int expected_count[ERR_TYPES];
+
+  always_comb begin
+    for (int error_type = 0; error_type < ERR_TYPES; error_type++) begin
+      events[error_type] = int'(fe_err_valid && fe_err_type == error_type) +
+                           int'(wt_err_valid && wt_err_type == error_type) +
+                           int'(rt_err_valid && rt_err_type == error_type) +
+                           int'(fp_err_valid && fp_err_type == error_type);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int error_type = 0; error_type < ERR_TYPES; error_type++) begin
+      if (!rst_n) begin
+        events_reg[error_type] <= 0;
+        expected_count[error_type] <= 0;
+      end else begin
+        count_steps :
+        assert (int'(err_counts[error_type*COUNT_WIDTH+:COUNT_WIDTH]) == expected_count[error_type])
+        else
+          $error(
+              "%m: count of type %0d is %0d, expected %0d",
+              error_type,
+              err_counts[error_type*COUNT_WIDTH+:COUNT_WIDTH],
+              expected_count[error_type]
+          );
+        events_reg[error_type] <= events[error_type];
+        expected_count[error_type] <=
+            (expected_count[error_type] + events_reg[error_type] > int'(SATURATED)) ?
+            int'(SATURATED) : expected_count[error_type] + events_reg[error_type];
+      end
+    end
+  end
+
+  // TIMEOUT TICK
+  logic [TIMEOUT_WIDTH-1:0] timeout_reg;
+  int cycles_since_tick;
+  logic tick_seen;
+  logic timeout_steady;
+
+  always @(posedge clk) begin
+    timeout_reg <= cfg_timeout;
+    if (!rst_n) begin
+      cycles_since_tick <= 0;
+      tick_seen <= 1'b0;
+      timeout_steady <= 1'b0;
+    end else if (timeout_tick) begin
+      cycles_since_tick <= 1;
+      tick_seen <= 1'b1;
+      timeout_steady <= cfg_timeout == timeout_reg;
+    end else begin
+      cycles_since_tick <= cycles_since_tick + 1;
+      if (cfg_timeout != timeout_reg) begin
+        timeout_steady <= 1'b0;
+      end
+    end
+  end
+
+  // verilog_format: off
+  tick_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_tick && tick_seen && timeout_steady && cfg_timeout == timeout_reg |->
+      cycles_since_tick == int'(cfg_timeout) * TICK_PRESCALE)
+  else $error("%m: tick after %0d cycles with TIMEOUT %0d", cycles_since_tick, cfg_timeout);
+
+  tick_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tick_seen && timeout_steady && cfg_timeout == timeout_reg && cfg_timeout != 0 |->
+      cycles_since_tick <= int'(cfg_timeout) * TICK_PRESCALE)
+  else $error("%m: no tick after %0d cycles with TIMEOUT %0d", cycles_since_tick, cfg_timeout);
+
+  no_tick_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_reg == 0 |-> !timeout_tick)
+  else $error("%m: tick with TIMEOUT zero");
+  // verilog_format: on
+
+endmodule
+
+bind iocb_error_unit iocb_error_unit_checker #(
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .ID_WIDTH(ID_WIDTH),
+    .ERR_TYPES(IOCB_ERR_TYPES),
+    .TYPE_WIDTH(IOCB_ERR_TYPE_WIDTH),
+    .COUNT_WIDTH(IOCB_ERR_COUNT_WIDTH),
+    .TIMEOUT_WIDTH(IOCB_TIMEOUT_WIDTH),
+    .TAG_WIDTH(IOCB_TAG_WIDTH)
+) u_error_unit_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fe_err_valid(fe_err_valid),
+    .fe_err_type(fe_err_type),
+    .wt_err_valid(wt_err_valid),
+    .wt_err_type(wt_err_type),
+    .rt_err_valid(rt_err_valid),
+    .rt_err_type(rt_err_type),
+    .fp_err_valid(fp_err_valid),
+    .fp_err_type(fp_err_type),
+    .cfg_timeout(cfg_timeout),
+    .int_mask(int_mask),
+    .int_clear(int_clear),
+    .log_clear(log_clear),
+    .timeout_tick(timeout_tick),
+    .int_status(int_status),
+    .log_valid(log_valid),
+    .log_type(log_type),
+    .log_addr(log_addr),
+    .log_id(log_id),
+    .log_tag(log_tag),
+    .err_counts(err_counts),
+    .irq(irq)
+);
