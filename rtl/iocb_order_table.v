@@ -48,6 +48,7 @@ module iocb_order_table #(
     wt_alloc_bidx,
     bar_alloc_valid,
     bar_alloc_bidx,
+    bar_bdone_valid,
     rt_free_valid,
     rt_free_index,
     rt_alloc_valid,
@@ -125,6 +126,7 @@ module iocb_order_table #(
   output wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
   output wire bar_alloc_valid;
   output wire [B_INDEX_WIDTH-1:0] bar_alloc_bidx;
+  input wire bar_bdone_valid;
   input wire rt_free_valid;
   input wire [RT_INDEX_WIDTH-1:0] rt_free_index;
   output wire rt_alloc_valid;
@@ -151,5 +153,560 @@ module iocb_order_table #(
   output wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
   output wire [READ_TRACKERS*ID_WIDTH-1:0] rt_id_flat;
   output wire [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] rt_tag_flat;
+
+  localparam LISTS = 3;
+  localparam LIST_ID = 0;
+  localparam LIST_TAG = 1;
+  localparam LIST_LINE = 2;
+  localparam LIST_INDEX_WIDTH = LISTS * WT_INDEX_WIDTH;
+  localparam LIST_STAMP_WIDTH = LISTS * IOCB_STAMP_WIDTH;
+  localparam QUARTER_WIDTH = 2;
+  localparam BARRIER_COUNT_WIDTH = $clog2(IOCB_BARRIERS + 1);
+  localparam [BARRIER_COUNT_WIDTH-1:0] BARRIERS_FULL = IOCB_BARRIERS[BARRIER_COUNT_WIDTH-1:0];
+
+  function stamp_older;
+    input [IOCB_STAMP_WIDTH-1:0] first;
+    input [IOCB_STAMP_WIDTH-1:0] second;
+    reg [IOCB_STAMP_WIDTH-1:0] distance;
+    begin
+      distance = second - first;
+      stamp_older = (distance != {IOCB_STAMP_WIDTH{1'b0}}) && !distance[IOCB_STAMP_WIDTH-1];
+    end
+  endfunction
+
+  // WRITE LINK STAGE
+  reg link_write_valid_reg;
+  reg link_write_barrier_reg;
+  reg [WT_INDEX_WIDTH-1:0] link_write_index_reg;
+  reg [ID_WIDTH-1:0] link_write_id_reg;
+  reg [IOCB_TAG_WIDTH-1:0] link_write_tag_reg;
+  reg link_write_ido_reg;
+  reg link_write_relaxed_reg;
+  reg [LINE_ADDR_WIDTH-1:0] link_write_line_reg;
+  reg [IOCB_STAMP_WIDTH-1:0] link_write_stamp_reg;
+  reg [B_INDEX_WIDTH-1:0] link_write_bidx_reg;
+  reg previous_read_valid_reg;
+  reg [QUARTER_WIDTH-1:0] previous_read_quarter_reg;
+  reg write_pending_reg;  // last allocation not yet on wt_busy
+  reg [WT_INDEX_WIDTH-1:0] write_last_index_reg;
+  reg [BARRIER_COUNT_WIDTH-1:0] barrier_count_reg;  // allocated, no bdone yet
+
+  // READ LINK STAGE
+  reg read_link_valid_reg;
+  reg read_link_first_reg;  // compare results still to be collected
+  reg [ID_WIDTH-1:0] read_link_id_reg;
+  reg [IOCB_TAG_WIDTH-1:0] read_link_tag_reg;
+  reg read_link_relaxed_reg;
+  reg read_link_ido_reg;
+  reg read_link_nosnoop_reg;
+  reg [IOCB_OPCODE_WIDTH-1:0] read_link_opcode_reg;
+  reg [IOCB_RTYPE_WIDTH-1:0] read_link_rtype_reg;
+  reg [LINE_ADDR_WIDTH-1:0] read_link_line_reg;
+  reg [IOCB_LINE_BYTES-1:0] read_link_mask_reg;
+  reg [R_INDEX_WIDTH-1:0] read_link_rbidx_reg;
+  reg read_link_new_wait_reg;  // behind the write accepted with it
+  reg read_link_new_line_reg;
+  reg [WT_INDEX_WIDTH-1:0] read_link_new_index_reg;
+  reg held_wait_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] held_wait_index_reg;
+  reg held_line_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] held_line_index_reg;
+
+  // TRANSFER
+  wire write_is_barrier;
+  wire write_is_device;
+  wire read_is_device;
+  wire read_take;
+  wire write_take;
+  wire write_alloc;
+  wire barrier_in_link;
+  wire barrier_waiting;
+  wire read_before_write;
+  wire device_hold;
+
+  assign write_is_barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
+  assign write_is_device = s_wline_rtype == IOCB_RTYPE_DEVICE;
+  assign read_is_device = s_rline_rtype == IOCB_RTYPE_DEVICE;
+  assign read_take = s_rline_valid && rt_free_valid;
+  assign barrier_in_link = link_write_valid_reg && link_write_barrier_reg;
+  assign barrier_waiting = barrier_in_link &&
+      (write_pending_reg || barrier_count_reg == BARRIERS_FULL);
+
+  assign read_before_write = stamp_older(s_rline_stamp, s_wline_stamp);
+
+  // A device write is held while an older device read has not had its
+  // rt_alloc, because the maintenance unit orders device accesses by their
+  // allocation pulses and a write pulses one cycle earlier than a read.
+  assign device_hold = write_is_device && !write_is_barrier &&
+      ((read_link_valid_reg && read_link_rtype_reg == IOCB_RTYPE_DEVICE) ||
+       (read_take && read_is_device && read_before_write));
+
+  // A write is also held in the cycle its barrier leaves, because the
+  // maintenance unit does not block a write allocated with the barrier.
+  assign s_wline_ready = write_is_barrier ? !barrier_waiting :
+      (wt_free_valid && !barrier_in_link && !device_hold);
+  assign s_rline_ready = rt_free_valid;
+  assign write_take = s_wline_valid && s_wline_ready;
+  assign write_alloc = write_take && !write_is_barrier;
+  assign s_wline_index = wt_free_index;
+
+  // WRITE ALLOCATION
+  assign wt_alloc_valid = write_alloc;
+  assign wt_alloc_index = wt_free_index;
+  assign wt_alloc_line = s_wline_line;
+  assign wt_alloc_opcode = s_wline_opcode;
+  assign wt_alloc_rtype = s_wline_rtype;
+  assign wt_alloc_nosnoop = s_wline_nosnoop;
+  assign wt_alloc_poison = s_wline_poison;
+  assign wt_alloc_bidx = s_wline_bidx;
+
+  // COMPARE BYPASSES
+  // The write in the link stage is not in the table yet, so the new line is
+  // compared with it directly. A read also sees the write accepted with it.
+  wire link_write_live;
+  wire [LISTS-1:0] write_bypass;
+  wire new_same_wait;
+  wire new_same_line;
+  wire new_older;
+  wire link_same_wait;
+  wire link_same_line;
+  wire link_older;
+  wire read_new_wait;
+  wire read_new_line;
+  wire read_bypass_wait;
+  wire read_bypass_line;
+  wire read_table_wait;
+  wire read_table_line;
+
+  assign link_write_live = link_write_valid_reg && !link_write_barrier_reg;
+  assign write_bypass[LIST_ID] = write_alloc && link_write_live && s_wline_id == link_write_id_reg;
+  assign write_bypass[LIST_TAG] = write_bypass[LIST_ID] && s_wline_tag == link_write_tag_reg;
+  assign write_bypass[LIST_LINE] = write_alloc && link_write_live &&
+      s_wline_line == link_write_line_reg;
+
+  assign new_same_wait = s_wline_id == s_rline_id && (!s_rline_ido || s_wline_tag == s_rline_tag);
+  assign new_same_line = s_wline_line == s_rline_line;
+  assign new_older = stamp_older(s_wline_stamp, s_rline_stamp);
+  assign link_same_wait = link_write_id_reg == s_rline_id &&
+      (!s_rline_ido || link_write_tag_reg == s_rline_tag);
+  assign link_same_line = link_write_line_reg == s_rline_line;
+  assign link_older = stamp_older(link_write_stamp_reg, s_rline_stamp);
+
+  assign read_new_wait = read_take && write_alloc && new_same_wait && new_older;
+  assign read_new_line = read_take && write_alloc && new_same_line && new_older;
+  assign read_bypass_wait = read_take && !read_new_wait && link_write_live && link_same_wait &&
+      link_older;
+  assign read_bypass_line = read_take && !read_new_line && link_write_live && link_same_line &&
+      link_older;
+  assign read_table_wait = read_take && !read_new_wait && !read_bypass_wait;
+  assign read_table_line = read_take && !read_new_line && !read_bypass_line;
+
+  // UNLINK SELECT
+  // entry_live is read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WRITE_TRACKERS-1:0] entry_live;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_pred_valid;
+  wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_pred_index;
+  wire [WRITE_TRACKERS*LIST_STAMP_WIDTH-1:0] entry_pred_stamp;
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_pred_aged;
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_succ_valid;
+  wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_succ_index;
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_succ_chainable;
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_tail;
+
+  reg [LISTS-1:0] unlink_pred_valid;
+  reg [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
+  reg [LIST_STAMP_WIDTH-1:0] unlink_pred_stamp;
+  reg [LISTS-1:0] unlink_pred_aged;
+  reg [LISTS-1:0] unlink_succ_valid;
+  reg [LIST_INDEX_WIDTH-1:0] unlink_succ_index;
+  reg [LISTS-1:0] unlink_succ_chainable;
+  reg [LISTS-1:0] unlink_tail;
+  reg unlink_select;
+  integer unlink_row;
+
+  always @* begin
+    unlink_pred_valid = {LISTS{1'b0}};
+    unlink_pred_index = {LIST_INDEX_WIDTH{1'b0}};
+    unlink_pred_stamp = {LIST_STAMP_WIDTH{1'b0}};
+    unlink_pred_aged = {LISTS{1'b0}};
+    unlink_succ_valid = {LISTS{1'b0}};
+    unlink_succ_index = {LIST_INDEX_WIDTH{1'b0}};
+    unlink_succ_chainable = {LISTS{1'b0}};
+    unlink_tail = {LISTS{1'b0}};
+
+    for (unlink_row = 0; unlink_row < WRITE_TRACKERS; unlink_row = unlink_row + 1) begin
+      unlink_select = wt_retire_valid && wt_retire_index == unlink_row[WT_INDEX_WIDTH-1:0];
+      unlink_pred_valid = unlink_pred_valid |
+          ({LISTS{unlink_select}} & entry_pred_valid[unlink_row*LISTS+:LISTS]);
+      unlink_pred_index = unlink_pred_index |
+          ({LIST_INDEX_WIDTH{unlink_select}} &
+           entry_pred_index[unlink_row*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]);
+      unlink_pred_stamp = unlink_pred_stamp |
+          ({LIST_STAMP_WIDTH{unlink_select}} &
+           entry_pred_stamp[unlink_row*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH]);
+      unlink_pred_aged = unlink_pred_aged |
+          ({LISTS{unlink_select}} & entry_pred_aged[unlink_row*LISTS+:LISTS]);
+      unlink_succ_valid = unlink_succ_valid |
+          ({LISTS{unlink_select}} & entry_succ_valid[unlink_row*LISTS+:LISTS]);
+      unlink_succ_index = unlink_succ_index |
+          ({LIST_INDEX_WIDTH{unlink_select}} &
+           entry_succ_index[unlink_row*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]);
+      unlink_succ_chainable = unlink_succ_chainable |
+          ({LISTS{unlink_select}} & entry_succ_chainable[unlink_row*LISTS+:LISTS]);
+      unlink_tail = unlink_tail | ({LISTS{unlink_select}} & entry_tail[unlink_row*LISTS+:LISTS]);
+    end
+  end
+
+  // WRITE LINK
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_write_found_valid;
+  wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_write_found_index;
+  wire [WRITE_TRACKERS*LIST_STAMP_WIDTH-1:0] entry_write_found_stamp;
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_write_found_aged;
+
+  reg [LISTS-1:0] write_found_valid;
+  reg [LIST_INDEX_WIDTH-1:0] write_found_index;
+  reg [LIST_STAMP_WIDTH-1:0] write_found_stamp;
+  reg [LISTS-1:0] write_found_aged;
+  integer write_row;
+
+  always @* begin
+    write_found_valid = {LISTS{1'b0}};
+    write_found_index = {LIST_INDEX_WIDTH{1'b0}};
+    write_found_stamp = {LIST_STAMP_WIDTH{1'b0}};
+    write_found_aged  = {LISTS{1'b0}};
+
+    for (write_row = 0; write_row < WRITE_TRACKERS; write_row = write_row + 1) begin
+      write_found_valid = write_found_valid | entry_write_found_valid[write_row*LISTS+:LISTS];
+      write_found_index = write_found_index |
+          entry_write_found_index[write_row*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH];
+      write_found_stamp = write_found_stamp |
+          entry_write_found_stamp[write_row*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH];
+      write_found_aged = write_found_aged | entry_write_found_aged[write_row*LISTS+:LISTS];
+    end
+  end
+
+  // The predecessor found may be the write unlinked in this cycle, in which
+  // case the new write goes behind that write's own predecessor.
+  reg [LISTS-1:0] link_pred_valid;
+  reg [LIST_INDEX_WIDTH-1:0] link_pred_index;
+  reg [LIST_STAMP_WIDTH-1:0] link_pred_stamp;
+  reg [LISTS-1:0] link_pred_aged;
+  reg [LISTS-1:0] link_chainable;
+  integer link_list;
+
+  always @* begin
+    link_pred_valid = write_found_valid;
+    link_pred_index = write_found_index;
+    link_pred_stamp = write_found_stamp;
+    link_pred_aged  = write_found_aged;
+
+    for (link_list = 0; link_list < LISTS; link_list = link_list + 1) begin
+      if (write_found_valid[link_list] && wt_retire_valid &&
+          write_found_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == wt_retire_index) begin
+        link_pred_valid[link_list] = unlink_pred_valid[link_list];
+        link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
+            unlink_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+        link_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
+            unlink_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
+        link_pred_aged[link_list] = unlink_pred_aged[link_list];
+      end
+    end
+
+    link_chainable[LIST_ID]   = !link_write_ido_reg && !link_write_relaxed_reg;
+    link_chainable[LIST_TAG]  = link_write_ido_reg && !link_write_relaxed_reg;
+    link_chainable[LIST_LINE] = 1'b0;
+  end
+
+  // READ LINK
+  wire [WRITE_TRACKERS-1:0] entry_read_found_wait_valid;
+  wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_wait_index;
+  wire [WRITE_TRACKERS-1:0] entry_read_found_line_valid;
+  wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_line_index;
+
+  reg found_wait_valid;
+  reg [WT_INDEX_WIDTH-1:0] found_wait_index;
+  reg found_line_valid;
+  reg [WT_INDEX_WIDTH-1:0] found_line_index;
+  integer read_row;
+
+  always @* begin
+    found_wait_valid = read_link_first_reg ? read_link_new_wait_reg : held_wait_valid_reg;
+    found_wait_index = read_link_first_reg ?
+        ({WT_INDEX_WIDTH{read_link_new_wait_reg}} & read_link_new_index_reg) :
+        held_wait_index_reg;
+    found_line_valid = read_link_first_reg ? read_link_new_line_reg : held_line_valid_reg;
+    found_line_index = read_link_first_reg ?
+        ({WT_INDEX_WIDTH{read_link_new_line_reg}} & read_link_new_index_reg) :
+        held_line_index_reg;
+
+    for (read_row = 0; read_row < WRITE_TRACKERS; read_row = read_row + 1) begin
+      found_wait_valid = found_wait_valid ||
+          (read_link_first_reg && entry_read_found_wait_valid[read_row]);
+      found_wait_index = found_wait_index |
+          ({WT_INDEX_WIDTH{read_link_first_reg}} &
+           entry_read_found_wait_index[read_row*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
+      found_line_valid = found_line_valid ||
+          (read_link_first_reg && entry_read_found_line_valid[read_row]);
+      found_line_index = found_line_index |
+          ({WT_INDEX_WIDTH{read_link_first_reg}} &
+           entry_read_found_line_index[read_row*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
+    end
+  end
+
+  wire wait_step;
+  wire line_step;
+  wire stepped_wait_valid;
+  wire [WT_INDEX_WIDTH-1:0] stepped_wait_index;
+  wire stepped_line_valid;
+  wire [WT_INDEX_WIDTH-1:0] stepped_line_index;
+  wire read_link_leave;
+
+  assign wait_step = found_wait_valid && wt_retire_valid && found_wait_index == wt_retire_index;
+  assign line_step = found_line_valid && wt_retire_valid && found_line_index == wt_retire_index;
+  assign stepped_wait_valid = wait_step ?
+      (read_link_ido_reg ? unlink_pred_valid[LIST_TAG] : unlink_pred_valid[LIST_ID]) :
+      found_wait_valid;
+  assign stepped_wait_index = wait_step ?
+      (read_link_ido_reg ?
+          unlink_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+          unlink_pred_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]) :
+      found_wait_index;
+  assign stepped_line_valid = line_step ? unlink_pred_valid[LIST_LINE] : found_line_valid;
+  assign stepped_line_index = line_step ?
+      unlink_pred_index[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] : found_line_index;
+  assign read_link_leave = read_link_valid_reg && rt_free_valid;
+
+  // READ ALLOCATION
+  assign rt_alloc_valid = read_link_leave;
+  assign rt_alloc_index = rt_free_index;
+  assign rt_alloc_line = read_link_line_reg;
+  assign rt_alloc_opcode = read_link_opcode_reg;
+  assign rt_alloc_rtype = read_link_rtype_reg;
+  assign rt_alloc_nosnoop = read_link_nosnoop_reg;
+  assign rt_alloc_relaxed = read_link_relaxed_reg;
+  assign rt_alloc_mask = read_link_mask_reg;
+  assign rt_alloc_rbidx = read_link_rbidx_reg;
+
+  // BARRIER
+  assign bar_alloc_valid = barrier_in_link && !barrier_waiting;
+  assign bar_alloc_bidx = link_write_bidx_reg;
+
+  // STAGE REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_write_valid_reg <= 1'b0;
+      link_write_barrier_reg <= 1'b0;
+      previous_read_valid_reg <= 1'b0;
+      write_pending_reg <= 1'b0;
+      write_last_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+      barrier_count_reg <= {BARRIER_COUNT_WIDTH{1'b0}};
+    end else begin
+      if (!barrier_waiting) begin
+        link_write_valid_reg   <= write_take;
+        link_write_barrier_reg <= write_is_barrier;
+      end
+      previous_read_valid_reg <= read_take;
+      if (write_alloc) begin
+        write_pending_reg <= 1'b1;
+        write_last_index_reg <= wt_free_index;
+      end else if (wt_busy[write_last_index_reg]) begin
+        write_pending_reg <= 1'b0;
+      end
+      if (bar_alloc_valid && !bar_bdone_valid) begin
+        barrier_count_reg <= barrier_count_reg + 1'b1;
+      end else if (!bar_alloc_valid && bar_bdone_valid) begin
+        barrier_count_reg <= barrier_count_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!barrier_waiting) begin
+      link_write_index_reg <= wt_free_index;
+      link_write_id_reg <= s_wline_id;
+      link_write_tag_reg <= s_wline_tag;
+      link_write_ido_reg <= s_wline_ido;
+      link_write_relaxed_reg <= s_wline_relaxed;
+      link_write_line_reg <= s_wline_line;
+      link_write_stamp_reg <= s_wline_stamp;
+      link_write_bidx_reg <= s_wline_bidx;
+    end
+    previous_read_quarter_reg <= s_rline_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH];
+  end
+
+  // A read that finds no free tracker stays in the link stage and keeps
+  // stepping its pointers past every write unlinked meanwhile.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_link_valid_reg <= 1'b0;
+      read_link_first_reg <= 1'b0;
+      read_link_new_wait_reg <= 1'b0;
+      read_link_new_line_reg <= 1'b0;
+      held_wait_valid_reg <= 1'b0;
+      held_line_valid_reg <= 1'b0;
+    end else if (read_link_valid_reg && !rt_free_valid) begin
+      read_link_first_reg <= 1'b0;
+      held_wait_valid_reg <= stepped_wait_valid;
+      held_line_valid_reg <= stepped_line_valid;
+    end else begin
+      read_link_valid_reg <= read_take;
+      read_link_first_reg <= read_take;
+      read_link_new_wait_reg <= read_new_wait;
+      read_link_new_line_reg <= read_new_line;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_link_valid_reg && !rt_free_valid) begin
+      held_wait_index_reg <= stepped_wait_index;
+      held_line_index_reg <= stepped_line_index;
+    end else begin
+      read_link_id_reg <= s_rline_id;
+      read_link_tag_reg <= s_rline_tag;
+      read_link_relaxed_reg <= s_rline_relaxed;
+      read_link_ido_reg <= s_rline_ido;
+      read_link_nosnoop_reg <= s_rline_nosnoop;
+      read_link_opcode_reg <= s_rline_opcode;
+      read_link_rtype_reg <= s_rline_rtype;
+      read_link_line_reg <= s_rline_line;
+      read_link_mask_reg <= s_rline_mask;
+      read_link_rbidx_reg <= s_rline_rbidx;
+      read_link_new_index_reg <= wt_free_index;
+    end
+  end
+
+  // WRITE ENTRIES
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < WRITE_TRACKERS; entry = entry + 1) begin : g_write_entry
+      iocb_order_table_write_entry #(
+          .ADDR_WIDTH(ADDR_WIDTH),
+          .ID_WIDTH(ID_WIDTH),
+          .WRITE_TRACKERS(WRITE_TRACKERS),
+          .ENTRY(entry)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .entry_line(wt_line_flat[entry*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
+          .barrier_blocked(wt_barrier_blocked[entry]),
+          .write_key_valid(write_alloc),
+          .write_key_id(s_wline_id),
+          .write_key_tag(s_wline_tag),
+          .write_key_line(s_wline_line),
+          .write_bypass(write_bypass),
+          .write_bypass_index(link_write_index_reg),
+          .read_key_valid(read_take),
+          .read_key_id(s_rline_id),
+          .read_key_tag(s_rline_tag),
+          .read_key_ido(s_rline_ido),
+          .read_key_line(s_rline_line),
+          .read_key_stamp(s_rline_stamp),
+          .read_table_wait(read_table_wait),
+          .read_table_line(read_table_line),
+          .read_bypass_wait(read_bypass_wait),
+          .read_bypass_line(read_bypass_line),
+          .read_bypass_index(link_write_index_reg),
+          .read_found_ido(read_link_ido_reg),
+          .age_write_valid(write_take),
+          .age_write_quarter(s_wline_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH]),
+          .age_read_valid(read_take),
+          .age_read_quarter(s_rline_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH]),
+          .previous_read_valid(previous_read_valid_reg),
+          .previous_read_quarter(previous_read_quarter_reg),
+          .link_valid(link_write_live),
+          .link_index(link_write_index_reg),
+          .link_id(link_write_id_reg),
+          .link_tag(link_write_tag_reg),
+          .link_ido(link_write_ido_reg),
+          .link_relaxed(link_write_relaxed_reg),
+          .link_stamp(link_write_stamp_reg),
+          .link_pred_valid(link_pred_valid),
+          .link_pred_index(link_pred_index),
+          .link_pred_stamp(link_pred_stamp),
+          .link_pred_aged(link_pred_aged),
+          .link_chainable(link_chainable),
+          .unlink_valid(wt_retire_valid),
+          .unlink_index(wt_retire_index),
+          .unlink_pred_valid(unlink_pred_valid),
+          .unlink_pred_index(unlink_pred_index),
+          .unlink_pred_stamp(unlink_pred_stamp),
+          .unlink_pred_aged(unlink_pred_aged),
+          .unlink_succ_valid(unlink_succ_valid),
+          .unlink_succ_index(unlink_succ_index),
+          .unlink_succ_chainable(unlink_succ_chainable),
+          .unlink_tail(unlink_tail),
+          .live(entry_live[entry]),
+          .id(wt_id_flat[entry*ID_WIDTH+:ID_WIDTH]),
+          .tag(wt_tag_flat[entry*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
+          .pred_valid(entry_pred_valid[entry*LISTS+:LISTS]),
+          .pred_index(entry_pred_index[entry*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]),
+          .pred_stamp(entry_pred_stamp[entry*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH]),
+          .pred_aged(entry_pred_aged[entry*LISTS+:LISTS]),
+          .succ_valid(entry_succ_valid[entry*LISTS+:LISTS]),
+          .succ_index(entry_succ_index[entry*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]),
+          .succ_chainable(entry_succ_chainable[entry*LISTS+:LISTS]),
+          .tail(entry_tail[entry*LISTS+:LISTS]),
+          .write_found_valid(entry_write_found_valid[entry*LISTS+:LISTS]),
+          .write_found_index(entry_write_found_index[entry*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]),
+          .write_found_stamp(entry_write_found_stamp[entry*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH]),
+          .write_found_aged(entry_write_found_aged[entry*LISTS+:LISTS]),
+          .read_found_wait_valid(entry_read_found_wait_valid[entry]),
+          .read_found_wait_index(entry_read_found_wait_index[entry*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
+          .read_found_line_valid(entry_read_found_line_valid[entry]),
+          .read_found_line_index(entry_read_found_line_index[entry*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
+          .may_request(wt_may_request[entry]),
+          .may_commit(wt_may_commit[entry]),
+          .chain_valid(wt_chain_valid[entry]),
+          .chain_index(wt_chain_index_flat[entry*WT_INDEX_WIDTH+:WT_INDEX_WIDTH])
+      );
+    end
+  endgenerate
+
+  // READ ENTRIES
+  wire alloc_may_issue;
+  wire alloc_order_point;
+
+  // Before the step past this cycle's unlink, so the bits are at worst one
+  // cycle late and never early.
+  assign alloc_may_issue   = !found_line_valid;
+  assign alloc_order_point = read_link_relaxed_reg || !found_wait_valid;
+
+  generate
+    for (entry = 0; entry < READ_TRACKERS; entry = entry + 1) begin : g_read_entry
+      iocb_order_table_read_entry #(
+          .ID_WIDTH(ID_WIDTH),
+          .WRITE_TRACKERS(WRITE_TRACKERS),
+          .READ_TRACKERS(READ_TRACKERS),
+          .ENTRY(entry)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .free_valid(rt_free_valid),
+          .free_index(rt_free_index),
+          .alloc_valid(read_link_leave),
+          .alloc_id(read_link_id_reg),
+          .alloc_tag(read_link_tag_reg),
+          .alloc_relaxed(read_link_relaxed_reg),
+          .alloc_ido(read_link_ido_reg),
+          .alloc_wait_valid(stepped_wait_valid),
+          .alloc_wait_index(stepped_wait_index),
+          .alloc_line_valid(stepped_line_valid),
+          .alloc_line_index(stepped_line_index),
+          .alloc_may_issue(alloc_may_issue),
+          .alloc_order_point(alloc_order_point),
+          .unlink_valid(wt_retire_valid),
+          .unlink_index(wt_retire_index),
+          .unlink_pred_valid(unlink_pred_valid),
+          .unlink_pred_index(unlink_pred_index),
+          .id(rt_id_flat[entry*ID_WIDTH+:ID_WIDTH]),
+          .tag(rt_tag_flat[entry*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
+          .may_issue(rt_may_issue[entry]),
+          .order_point(rt_order_point[entry])
+      );
+    end
+  endgenerate
 
 endmodule

@@ -726,6 +726,7 @@ module iocb_top #(
       .wt_alloc_bidx(wt_alloc_bidx),
       .bar_alloc_valid(bar_alloc_valid),
       .bar_alloc_bidx(bar_alloc_bidx),
+      .bar_bdone_valid(bar_bdone_valid),
       .rt_free_valid(rt_free_valid),
       .rt_free_index(rt_free_index),
       .rt_alloc_valid(rt_alloc_valid),

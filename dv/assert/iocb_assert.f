@@ -7,3 +7,4 @@ dv/assert/iocb_addr_map_checker.sv
 dv/assert/iocb_apb_regs_checker.sv
 dv/assert/iocb_error_unit_checker.sv
 dv/assert/iocb_maint_atomic_checker.sv
+dv/assert/iocb_order_table_checker.sv

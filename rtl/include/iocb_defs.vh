@@ -56,6 +56,9 @@ localparam [1:0] IOCB_RTYPE_UNMAPPED = 2'd3;
 // ACCEPTANCE STAMP
 localparam IOCB_STAMP_WIDTH = 12;
 
+// BARRIERS
+localparam IOCB_BARRIERS = 4;           // outstanding at once
+
 // FABRIC FIELD WIDTHS
 localparam IOCB_FAB_OPCODE_WIDTH = 4;
 localparam IOCB_TXN_WIDTH = 9;          // bit 8 set for a read tracker
