@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+USAGE = """usage: scripts/mutants.py draw UNIT COUNT TEST FILE...
+       scripts/mutants.py run [ID...]"""
+TABLE = "dv/mutants.tsv"
+HEADER = (
+    "# Deliberate one-line faults, planted only in copies of the RTL to check\n"
+    "# that the tests catch them. Rows are drawn by scripts/mutants.py draw and\n"
+    "# only ever added. Columns: id, unit, kind, file, line, test, old text, new\n"
+    "# text (tab separated, text with leading spaces kept).\n"
+)
+OPERATORS = [
+    (r" == ", " != "),
+    (r" != ", " == "),
+    (r" && ", " || "),
+    (r" \|\| ", " && "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" \+ 1\b", " - 1"),
+    (r" - 1\b", " + 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+CONTROL = re.compile(
+    r"valid|ready|state|busy|may_|commit|grant|release|hold|retire|free|alloc|"
+    r"credit|count|head|tail|pointer|link|done|pending|blocked|chain|mark|watch"
+)
+SKIP = re.compile(
+    r"^\s*(//|input|output|inout|wire|reg|integer|genvar|localparam|parameter|"
+    r"module|endmodule|`|function|endfunction|\)|\.\w+\()"
+)
+SEED_TEXT = b"friarbird-iocb mutant draw\n" * 4096
+
+
+def eligible(text):
+    if SKIP.match(text):
+        return []
+    code = text.split("//")[0]
+    return [(old, new) for old, new in OPERATORS if re.search(old, code)]
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        for line in open(TABLE):
+            if line.startswith("#") or not line.strip():
+                continue
+            rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def draw(unit, count, test, files):
+    seed_file = "build/mutants/seed"
+    os.makedirs("build/mutants", exist_ok=True)
+    with open(seed_file, "wb") as handle:
+        handle.write(SEED_TEXT)
+    candidates = []
+    for path in files:
+        for number, text in enumerate(open(path), 1):
+            if eligible(text):
+                candidates.append("%s:%d" % (path, number))
+    shuffled = subprocess.run(
+        ["shuf", "--random-source=" + seed_file],
+        input="\n".join(candidates) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
+    rows = read_table()
+    taken = {(row[3], row[4]) for row in rows}
+    wanted = {"control": (count + 1) // 2, "data": count // 2}
+    picked = []
+    for place in shuffled:
+        path, number = place.rsplit(":", 1)
+        if (path, number) in taken:
+            continue
+        text = open(path).read().split("\n")[int(number) - 1]
+        kind = "control" if CONTROL.search(text.split("//")[0]) else "data"
+        if wanted[kind] == 0:
+            continue
+        choices = eligible(text)
+        old, new = choices[int(number) % len(choices)]
+        code, _, comment = text.partition("//")
+        mutated = re.sub(old, new, code, count=1) + ("//" + comment if comment else "")
+        picked.append([unit, kind, path, number, test, text, mutated])
+        wanted[kind] -= 1
+        if not any(wanted.values()):
+            break
+    if any(wanted.values()):
+        sys.exit("not enough eligible lines in %s" % " ".join(files))
+    first = len(rows) + 1
+    new_file = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if new_file:
+            handle.write(HEADER)
+        for offset, row in enumerate(picked):
+            handle.write("\t".join(["M%02d" % (first + offset)] + row) + "\n")
+    print("added %d rows for %s" % (len(picked), unit))
+
+
+def run(ids):
+    rows = [row for row in read_table() if not ids or row[0] in ids]
+    killed = survived = broken = 0
+    for ident, unit, kind, path, number, test, old, new in rows:
+        copy = "build/mutants/" + ident
+        shutil.rmtree(copy, ignore_errors=True)
+        os.makedirs(copy)
+        for item in ("Makefile", "rtl", "dv", "scripts"):
+            if os.path.isdir(item):
+                shutil.copytree(item, os.path.join(copy, item))
+            else:
+                shutil.copy(item, copy)
+        lines = open(os.path.join(copy, path)).read().split("\n")
+        if lines[int(number) - 1] != old:
+            print("GONE     %s %s:%s (line changed, row may leave the table)" % (ident, path, number))
+            broken += 1
+            continue
+        lines[int(number) - 1] = new
+        open(os.path.join(copy, path), "w").write("\n".join(lines))
+        result = subprocess.run(
+            ["make", "-s", "-C", copy, "test-" + test, "TEST_TIMEOUT=600"],
+            capture_output=True,
+            text=True,
+        )
+        outcome_file = os.path.join(copy, "build/tests/%s.result" % test)
+        outcome = open(outcome_file).read().strip() if os.path.exists(outcome_file) else "MISSING"
+        log = os.path.join(copy, "build/tests/%s.log" % test)
+        log_text = open(log).read() if os.path.exists(log) else ""
+        if "no simulation binary" in log_text or outcome == "MISSING":
+            status = "NOBUILD"
+            broken += 1
+        elif "timed out" in result.stdout:
+            status = "TIMEOUT"
+            survived += 1
+        elif outcome in ("FAIL", "KNOWN"):
+            status = "KILLED"
+            killed += 1
+        else:
+            status = "SURVIVED"
+            survived += 1
+        print("%-8s %s %s %s:%s by %s" % (status, ident, unit, path, number, test))
+        if status == "KILLED":
+            shutil.rmtree(copy, ignore_errors=True)
+    print("%d killed, %d survived, %d not run" % (killed, survived, broken))
+    return 1 if survived or broken else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
+    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(run(sys.argv[2:]))
+    else:
+        sys.exit(USAGE)
