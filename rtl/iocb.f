@@ -14,6 +14,7 @@ rtl/iocb_error_unit.v
 rtl/iocb_fabric_port.v
 rtl/iocb_fabric_port_credits.v
 rtl/iocb_fabric_port_dispatch.v
+rtl/iocb_fabric_port_pending.v
 rtl/iocb_fabric_port_retry.v
 rtl/iocb_maint_atomic.v
 rtl/iocb_order_table.v
