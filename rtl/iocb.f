@@ -29,4 +29,7 @@ rtl/iocb_resp_rob_rbeat.v
 rtl/iocb_resp_rob_rlist.v
 rtl/iocb_snoop_engine.v
 rtl/iocb_write_tracker.v
+rtl/iocb_write_tracker_commit.v
+rtl/iocb_write_tracker_entry.v
+rtl/iocb_write_tracker_writeback.v
 rtl/iocb_top.v

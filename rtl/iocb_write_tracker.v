@@ -178,4 +178,674 @@ module iocb_write_tracker #(
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   output wire [WT_INDEX_WIDTH-1:0] err_index;
 
+  localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
+  localparam FOLD_WIDTH = FOLD_SLICES * IOCB_HOME_WIDTH;
+  localparam PICK_GROUP = 16;
+  localparam integer WRITE_LIMIT_VALUE = WRITE_TRACKERS;
+  localparam [DEV_INDEX_WIDTH:0] WRITE_LIMIT = WRITE_LIMIT_VALUE[DEV_INDEX_WIDTH:0];
+
+  function automatic [IOCB_HOME_WIDTH-1:0] line_fold;
+    input [LINE_ADDR_WIDTH-1:0] line_address;
+    reg [FOLD_WIDTH-1:0] padded;
+    integer slice;
+    begin
+      padded = {FOLD_WIDTH{1'b0}};
+      padded[LINE_ADDR_WIDTH-1:0] = line_address;
+      line_fold = {IOCB_HOME_WIDTH{1'b0}};
+      for (slice = 0; slice < FOLD_SLICES; slice = slice + 1) begin
+        line_fold = line_fold ^ padded[slice*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH];
+      end
+    end
+  endfunction
+
+  // Far atomics do not pass through the write trackers, so a line only
+  // needs its region type.
+  wire [IOCB_OPCODE_WIDTH-1:0] alloc_opcode_unused;
+
+  assign alloc_opcode_unused = wt_alloc_opcode;
+
+  // TRACKER VECTORS
+  wire [WRITE_TRACKERS*IOCB_HOME_WIDTH-1:0] home_flat;
+  wire [WRITE_TRACKERS*B_INDEX_WIDTH-1:0] bidx_flat;
+  wire [WRITE_TRACKERS*IOCB_AXI_RESP_WIDTH-1:0] resp_flat;
+  wire [WRITE_TRACKERS*IOCB_ATTR_WIDTH-1:0] attr_flat;
+  wire [WRITE_TRACKERS-1:0] full;
+  wire [WRITE_TRACKERS-1:0] wb_poison;
+  wire [WRITE_TRACKERS-1:0] request;
+  wire [WRITE_TRACKERS-1:0] request_allow_retry;
+  wire [WRITE_TRACKERS-1:0] granted;
+  wire [WRITE_TRACKERS-1:0] device_ready;
+  wire [WRITE_TRACKERS-1:0] data_expected;
+  wire [WRITE_TRACKERS-1:0] answer_device;
+  wire [WRITE_TRACKERS-1:0] ack_pending;
+  wire [WRITE_TRACKERS-1:0] err_grant;
+  wire [WRITE_TRACKERS-1:0] err_poison_in;
+  wire [WRITE_TRACKERS-1:0] err_poison_out;
+  wire [WRITE_TRACKERS-1:0] err_completion;
+  wire [WRITE_TRACKERS-1:0] err_timeout;
+  wire [WRITE_TRACKERS-1:0] err_protocol;
+  wire [WRITE_TRACKERS-1:0] err_protocol_data;
+  wire [WRITE_TRACKERS-1:0] report_grant;
+  wire [WRITE_TRACKERS-1:0] report_poison_in;
+  wire [WRITE_TRACKERS-1:0] report_poison_out;
+  wire [WRITE_TRACKERS-1:0] report_completion;
+  wire [WRITE_TRACKERS-1:0] report_timeout;
+  wire [WRITE_TRACKERS-1:0] report_protocol;
+  wire [WRITE_TRACKERS-1:0] report_protocol_data;
+  wire [WRITE_TRACKERS-1:0] finish;
+  wire [WRITE_TRACKERS-1:0] request_grant;
+  wire [WRITE_TRACKERS-1:0] ack_grant;
+  wire [WRITE_TRACKERS-1:0] commit_onehot;
+  wire [WRITE_TRACKERS-1:0] device_issue_onehot;
+  wire [WRITE_TRACKERS-1:0] start_onehot;
+
+  // ALLOCATION
+  wire [IOCB_HOME_WIDTH-1:0] alloc_fold;
+  wire [IOCB_HOME_WIDTH-1:0] alloc_home;
+
+  assign alloc_fold = line_fold(wt_alloc_line);
+  assign alloc_home = cfg_home_table[alloc_fold*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH];
+
+  // FREE LIST
+  // A tracker that finishes in cycle t is in available_reg from t + 1 and can
+  // be the head from t + 2, which keeps it out of allocation compares in flight.
+  reg [WRITE_TRACKERS-1:0] available_reg;
+  reg [WRITE_TRACKERS-1:0] available_next;
+  reg free_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] free_index_reg;
+  wire [WRITE_TRACKERS-1:0] available_grant;
+  wire available_any;
+  wire [WT_INDEX_WIDTH-1:0] available_index;
+  wire free_load;
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_free_picker (
+      .request(available_reg),
+      .grant(available_grant),
+      .valid(available_any)
+  );
+
+  iocb_onehot_encoder #(
+      .N(WRITE_TRACKERS)
+  ) u_free_encoder (
+      .onehot(available_grant),
+      .index(available_index)
+  );
+
+  assign free_load = ~free_valid_reg | wt_alloc_valid;
+
+  always @* begin
+    available_next = available_reg | finish;
+    if (free_load) begin
+      available_next = available_next & ~available_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      available_reg <= {WRITE_TRACKERS{1'b1}};
+      free_valid_reg <= 1'b0;
+      free_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+    end else begin
+      available_reg <= available_next;
+      if (free_load) begin
+        free_valid_reg <= available_any;
+        free_index_reg <= available_index;
+      end
+    end
+  end
+
+  // REQUEST REGISTER CONTROL
+  reg wreq_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] wreq_index_reg;
+  wire wreq_free;
+  wire request_any;
+  wire request_load;
+  wire request_launch;
+
+  assign wreq_free = ~wreq_valid_reg | m_wreq_ready;
+  assign request_load = wreq_free & request_any;
+  assign request_launch = wreq_valid_reg & m_wreq_ready;
+
+  // DEVICE TURN
+  wire [WT_INDEX_WIDTH-1:0] device_index;
+  wire device_valid;
+  wire device_launch;
+
+  assign device_index = dev_go_index[WT_INDEX_WIDTH-1:0];
+  assign device_valid = dev_go_valid & dev_go_write & ({1'b0, dev_go_index} < WRITE_LIMIT) &
+      device_ready[device_index];
+  assign device_launch = m_wb_valid & m_wb_ready & m_wb_comp;
+
+  // RETIRE
+  // Commits use the retire port at line rate. A device completion waits in
+  // device_done_reg and stops commits for one cycle to take the port.
+  reg device_done_reg;
+  reg [WT_INDEX_WIDTH-1:0] device_done_index_reg;
+  wire commit_valid;
+  wire [WT_INDEX_WIDTH-1:0] commit_index;
+  wire commit_reserved;
+  wire device_issue_valid;
+  wire retire_valid;
+  wire [WT_INDEX_WIDTH-1:0] retire_index;
+
+  assign retire_valid = commit_valid | device_done_reg;
+  assign retire_index = commit_valid ? commit_index : device_done_index_reg;
+
+  // ACK AND REPORT PICKS
+  reg ack_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] ack_index_reg;
+  wire ack_free;
+  wire ack_any;
+  wire ack_load;
+  wire report_any;
+  wire report_is_grant;
+  wire report_is_poison_in;
+  wire report_is_poison_out;
+  wire report_is_completion;
+  wire report_is_timeout;
+  wire report_is_protocol;
+
+  assign ack_free = ~ack_valid_reg | m_ack_ready;
+  assign ack_load = ack_free & ack_any;
+
+  // TRACKERS
+  genvar tracker;
+  generate
+    for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [WT_INDEX_WIDTH-1:0] TRACKER_INDEX = tracker;
+
+      iocb_write_tracker_entry #(
+          .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+          .B_INDEX_WIDTH(B_INDEX_WIDTH)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc_valid(wt_alloc_valid & (wt_alloc_index == TRACKER_INDEX)),
+          .alloc_line(wt_alloc_line),
+          .alloc_home(alloc_home),
+          .alloc_rtype(wt_alloc_rtype),
+          .alloc_nosnoop(wt_alloc_nosnoop),
+          .alloc_poison(wt_alloc_poison),
+          .alloc_bidx(wt_alloc_bidx),
+          .line_done_valid(line_done_valid & (line_done_index == TRACKER_INDEX)),
+          .line_done_full(&line_done_mask),
+          .may_request(wt_may_request[tracker]),
+          .may_commit(wt_may_commit[tracker]),
+          .send_valid(request_load & request_grant[tracker]),
+          .launch_valid((request_launch & (wreq_index_reg == TRACKER_INDEX)) |
+                        (device_launch & (m_wb_index == TRACKER_INDEX))),
+          .rsp_valid(s_wrsp_valid & (s_wrsp_index == TRACKER_INDEX)),
+          .rsp_opcode(s_wrsp_opcode),
+          .rsp_error(s_wrsp_error),
+          .dat_valid(s_wdat_valid & (s_wdat_index == TRACKER_INDEX)),
+          .dat_poison(s_wdat_poison),
+          .dat_error(s_wdat_error),
+          .regrant_valid(s_wregrant_valid & (s_wregrant_index == TRACKER_INDEX)),
+          .release_valid(snp_release_valid & (snp_release_index == TRACKER_INDEX)),
+          .commit_valid(commit_onehot[tracker]),
+          .device_issue_valid(device_issue_onehot[tracker]),
+          .retire_valid(retire_valid & (retire_index == TRACKER_INDEX)),
+          .ack_taken(ack_load & ack_grant[tracker]),
+          .ack_sending(ack_valid_reg & (ack_index_reg == TRACKER_INDEX)),
+          .report_grant(report_grant[tracker]),
+          .report_poison_in(report_poison_in[tracker]),
+          .report_poison_out(report_poison_out[tracker]),
+          .report_completion(report_completion[tracker]),
+          .report_timeout(report_timeout[tracker]),
+          .report_protocol(report_protocol[tracker]),
+          .report_protocol_data(report_protocol_data[tracker]),
+          .timeout_tick(timeout_tick),
+          .busy(wt_busy[tracker]),
+          .line(wt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
+          .home(home_flat[tracker*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH]),
+          .bidx(bidx_flat[tracker*B_INDEX_WIDTH+:B_INDEX_WIDTH]),
+          .resp(resp_flat[tracker*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH]),
+          .full(full[tracker]),
+          .attr(attr_flat[tracker*IOCB_ATTR_WIDTH+:IOCB_ATTR_WIDTH]),
+          .wb_poison(wb_poison[tracker]),
+          .request(request[tracker]),
+          .request_allow_retry(request_allow_retry[tracker]),
+          .granted(granted[tracker]),
+          .device_ready(device_ready[tracker]),
+          .data_expected(data_expected[tracker]),
+          .answer_device(answer_device[tracker]),
+          .ack_pending(ack_pending[tracker]),
+          .err_grant(err_grant[tracker]),
+          .err_poison_in(err_poison_in[tracker]),
+          .err_poison_out(err_poison_out[tracker]),
+          .err_completion(err_completion[tracker]),
+          .err_timeout(err_timeout[tracker]),
+          .err_protocol(err_protocol[tracker]),
+          .err_protocol_data(err_protocol_data[tracker]),
+          .finish(finish[tracker])
+      );
+    end
+  endgenerate
+
+  // REQUEST PICK
+  // Round robin: the lowest request above the last pick, else the lowest.
+  reg [WRITE_TRACKERS-1:0] above_last_reg;
+  wire [WRITE_TRACKERS-1:0] upper_grant;
+  wire [WRITE_TRACKERS-1:0] lower_grant;
+  wire upper_valid;
+  wire [WT_INDEX_WIDTH-1:0] request_index;
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_upper_picker (
+      .request(request & above_last_reg),
+      .grant(upper_grant),
+      .valid(upper_valid)
+  );
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_lower_picker (
+      .request(request),
+      .grant(lower_grant),
+      .valid(request_any)
+  );
+
+  assign request_grant = upper_valid ? upper_grant : lower_grant;
+
+  iocb_onehot_encoder #(
+      .N(WRITE_TRACKERS)
+  ) u_request_encoder (
+      .onehot(request_grant),
+      .index(request_index)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      above_last_reg <= {WRITE_TRACKERS{1'b1}};
+    end else if (request_load) begin
+      above_last_reg <= {WRITE_TRACKERS{1'b1}} << request_index << 1;
+    end
+  end
+
+  // REQUEST FIELDS
+  reg [LINE_ADDR_WIDTH-1:0] request_line;
+  reg [IOCB_HOME_WIDTH-1:0] request_home;
+  reg [IOCB_ATTR_WIDTH-1:0] request_attr;
+  reg request_full;
+  reg request_retry;
+  integer request_select;
+
+  always @* begin
+    request_line = {LINE_ADDR_WIDTH{1'b0}};
+    request_home = {IOCB_HOME_WIDTH{1'b0}};
+    request_attr = {IOCB_ATTR_WIDTH{1'b0}};
+    request_full = 1'b0;
+    request_retry = 1'b0;
+    for (request_select = 0; request_select < WRITE_TRACKERS; request_select = request_select + 1) begin
+      request_line = request_line |
+          (wt_line_flat[request_select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
+           {LINE_ADDR_WIDTH{request_grant[request_select]}});
+      request_home = request_home |
+          (home_flat[request_select*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] &
+           {IOCB_HOME_WIDTH{request_grant[request_select]}});
+      request_attr = request_attr |
+          (attr_flat[request_select*IOCB_ATTR_WIDTH+:IOCB_ATTR_WIDTH] &
+           {IOCB_ATTR_WIDTH{request_grant[request_select]}});
+      request_full = request_full | (full[request_select] & request_grant[request_select]);
+      request_retry = request_retry |
+          (request_allow_retry[request_select] & request_grant[request_select]);
+    end
+  end
+
+  // REQUEST REGISTER
+  reg [IOCB_FAB_OPCODE_WIDTH-1:0] wreq_opcode_reg;
+  reg [IOCB_HOME_WIDTH-1:0] wreq_home_reg;
+  reg [LINE_ADDR_WIDTH-1:0] wreq_line_reg;
+  reg [IOCB_ATTR_WIDTH-1:0] wreq_attr_reg;
+  reg wreq_allow_retry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wreq_valid_reg <= 1'b0;
+      wreq_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+    end else if (wreq_free) begin
+      wreq_valid_reg <= request_any;
+      wreq_index_reg <= request_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_load) begin
+      wreq_opcode_reg <= request_full ? IOCB_REQ_OWN_NODATA : IOCB_REQ_OWN_DATA;
+      wreq_home_reg <= request_home;
+      wreq_line_reg <= request_line;
+      wreq_attr_reg <= request_attr;
+      wreq_allow_retry_reg <= request_retry;
+    end
+  end
+
+  // COMMIT SELECTION
+  wire normal_space;
+  wire reserved_space;
+
+  iocb_write_tracker_commit #(
+      .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .granted(granted),
+      .may_commit(wt_may_commit),
+      .chain_valid(wt_chain_valid),
+      .chain_index_flat(wt_chain_index_flat),
+      .hold_valid(snp_hold_valid),
+      .hold_index(snp_hold_index),
+      .release_valid(snp_release_valid),
+      .release_index(snp_release_index),
+      .device_valid(device_valid),
+      .device_index(device_index),
+      .normal_space(normal_space),
+      .reserved_space(reserved_space),
+      .stall(device_done_reg),
+      .holdable(wt_holdable),
+      .releasable(wt_releasable),
+      .commit_valid(commit_valid),
+      .commit_index(commit_index),
+      .commit_onehot(commit_onehot),
+      .commit_reserved(commit_reserved),
+      .device_issue_valid(device_issue_valid),
+      .device_issue_onehot(device_issue_onehot),
+      .start_onehot(start_onehot)
+  );
+
+  // START FIELDS
+  reg [WT_INDEX_WIDTH-1:0] start_index;
+  reg [LINE_ADDR_WIDTH-1:0] start_line;
+  reg [IOCB_HOME_WIDTH-1:0] start_home;
+  reg start_full;
+  reg start_poison;
+  reg [B_INDEX_WIDTH-1:0] retire_bidx;
+  reg [IOCB_AXI_RESP_WIDTH-1:0] retire_resp;
+  wire [WRITE_TRACKERS-1:0] retire_onehot;
+  integer start_select;
+
+  assign retire_onehot = commit_onehot |
+      ({{(WRITE_TRACKERS - 1) {1'b0}}, device_done_reg} << device_done_index_reg);
+
+  always @* begin
+    start_index = commit_valid ? commit_index : device_index;
+    start_line = {LINE_ADDR_WIDTH{1'b0}};
+    start_home = {IOCB_HOME_WIDTH{1'b0}};
+    start_full = 1'b0;
+    start_poison = 1'b0;
+    retire_bidx = {B_INDEX_WIDTH{1'b0}};
+    retire_resp = {IOCB_AXI_RESP_WIDTH{1'b0}};
+    for (start_select = 0; start_select < WRITE_TRACKERS; start_select = start_select + 1) begin
+      start_line = start_line |
+          (wt_line_flat[start_select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
+           {LINE_ADDR_WIDTH{start_onehot[start_select]}});
+      start_home = start_home |
+          (home_flat[start_select*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] &
+           {IOCB_HOME_WIDTH{start_onehot[start_select]}});
+      start_full = start_full | (full[start_select] & start_onehot[start_select]);
+      start_poison = start_poison | (wb_poison[start_select] & start_onehot[start_select]);
+      retire_bidx = retire_bidx |
+          (bidx_flat[start_select*B_INDEX_WIDTH+:B_INDEX_WIDTH] &
+           {B_INDEX_WIDTH{retire_onehot[start_select]}});
+      retire_resp = retire_resp |
+          (resp_flat[start_select*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH] &
+           {IOCB_AXI_RESP_WIDTH{retire_onehot[start_select]}});
+    end
+  end
+
+  // WRITE-BACK PATH
+  wire grant_write_valid;
+
+  assign grant_write_valid = s_wdat_valid & data_expected[s_wdat_index];
+
+  iocb_write_tracker_writeback #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_writeback (
+      .clk(clk),
+      .rst_n(rst_n),
+      .obuf_write_valid(obuf_write_valid),
+      .obuf_write_index(obuf_write_index),
+      .obuf_write_data(obuf_write_data),
+      .obuf_write_mask(obuf_write_mask),
+      .line_done_valid(line_done_valid),
+      .line_done_index(line_done_index),
+      .line_done_mask(line_done_mask),
+      .grant_write_valid(grant_write_valid),
+      .grant_write_index(s_wdat_index),
+      .grant_write_data(s_wdat_data),
+      .start_valid(commit_valid | device_issue_valid),
+      .start_index(start_index),
+      .start_line(start_line),
+      .start_home(start_home),
+      .start_full(start_full),
+      .start_poison(start_poison),
+      .start_device(device_issue_valid),
+      .start_reserved(commit_reserved),
+      .normal_space(normal_space),
+      .reserved_space(reserved_space),
+      .m_wb_valid(m_wb_valid),
+      .m_wb_ready(m_wb_ready),
+      .m_wb_opcode(m_wb_opcode),
+      .m_wb_index(m_wb_index),
+      .m_wb_home(m_wb_home),
+      .m_wb_line(m_wb_line),
+      .m_wb_mask(m_wb_mask),
+      .m_wb_data(m_wb_data),
+      .m_wb_poison(m_wb_poison),
+      .m_wb_comp(m_wb_comp),
+      .m_wb_reserved(m_wb_reserved)
+  );
+
+  // DEVICE COMPLETION AND RETIRE
+  reg retire_valid_reg;
+  reg [B_INDEX_WIDTH-1:0] bdone_bidx_reg;
+  reg [IOCB_AXI_RESP_WIDTH-1:0] bdone_resp_reg;
+  wire device_answered;
+  wire [WT_INDEX_WIDTH-1:0] device_answer_index;
+
+  assign device_answered = |answer_device;
+  assign device_answer_index = s_wrsp_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      device_done_reg <= 1'b0;
+      device_done_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+    end else if (device_answered) begin
+      device_done_reg <= 1'b1;
+      device_done_index_reg <= device_answer_index;
+    end else if (device_done_reg) begin
+      device_done_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid_reg <= 1'b0;
+      bdone_bidx_reg <= {B_INDEX_WIDTH{1'b0}};
+      bdone_resp_reg <= IOCB_RESP_OKAY;
+    end else begin
+      retire_valid_reg <= retire_valid;
+      bdone_bidx_reg <= retire_bidx;
+      bdone_resp_reg <= retire_resp;
+    end
+  end
+
+  // GRANT ACKNOWLEDGEMENT
+  // Round robin over trackers with a grant to acknowledge. A tracker is not
+  // freed before its acknowledgement has left this register.
+  reg [WRITE_TRACKERS-1:0] ack_above_reg;
+  reg [IOCB_HOME_WIDTH-1:0] ack_home_reg;
+  reg [IOCB_HOME_WIDTH-1:0] ack_home;
+  wire [WRITE_TRACKERS-1:0] ack_upper_grant;
+  wire [WRITE_TRACKERS-1:0] ack_lower_grant;
+  wire ack_upper_valid;
+  wire [WT_INDEX_WIDTH-1:0] ack_index;
+  integer ack_select;
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_ack_upper_picker (
+      .request(ack_pending & ack_above_reg),
+      .grant(ack_upper_grant),
+      .valid(ack_upper_valid)
+  );
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_ack_lower_picker (
+      .request(ack_pending),
+      .grant(ack_lower_grant),
+      .valid(ack_any)
+  );
+
+  assign ack_grant = ack_upper_valid ? ack_upper_grant : ack_lower_grant;
+
+  iocb_onehot_encoder #(
+      .N(WRITE_TRACKERS)
+  ) u_ack_encoder (
+      .onehot(ack_grant),
+      .index(ack_index)
+  );
+
+  always @* begin
+    ack_home = {IOCB_HOME_WIDTH{1'b0}};
+    for (ack_select = 0; ack_select < WRITE_TRACKERS; ack_select = ack_select + 1) begin
+      ack_home = ack_home | (home_flat[ack_select*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] &
+          {IOCB_HOME_WIDTH{ack_grant[ack_select]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_valid_reg <= 1'b0;
+      ack_above_reg <= {WRITE_TRACKERS{1'b1}};
+      ack_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+      ack_home_reg <= {IOCB_HOME_WIDTH{1'b0}};
+    end else if (ack_free) begin
+      ack_valid_reg <= ack_any;
+      if (ack_any) begin
+        ack_above_reg <= {WRITE_TRACKERS{1'b1}} << ack_index << 1;
+        ack_index_reg <= ack_index;
+        ack_home_reg <= ack_home;
+      end
+    end
+  end
+
+  // ERROR REPORTS
+  // Pending reports keep their tracker from being freed, so the error unit
+  // still finds its line, ID and tag.
+  wire [WRITE_TRACKERS-1:0] report_pick;
+  wire [WT_INDEX_WIDTH-1:0] report_index;
+  reg err_valid_reg;
+  reg [IOCB_ERR_TYPE_WIDTH-1:0] err_type_reg;
+  reg [WT_INDEX_WIDTH-1:0] err_index_reg;
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_report_picker (
+      .request(err_grant | err_poison_in | err_poison_out | err_completion | err_timeout |
+               err_protocol | err_protocol_data),
+      .grant(report_pick),
+      .valid(report_any)
+  );
+
+  iocb_onehot_encoder #(
+      .N(WRITE_TRACKERS)
+  ) u_report_encoder (
+      .onehot(report_pick),
+      .index(report_index)
+  );
+
+  assign report_is_grant = |(report_pick & err_grant);
+  assign report_is_poison_in = ~report_is_grant & (|(report_pick & err_poison_in));
+  assign report_is_poison_out = ~report_is_grant & ~report_is_poison_in &
+      (|(report_pick & err_poison_out));
+  assign report_is_completion = ~report_is_grant & ~report_is_poison_in & ~report_is_poison_out &
+      (|(report_pick & err_completion));
+  assign report_is_timeout = ~report_is_grant & ~report_is_poison_in & ~report_is_poison_out &
+      ~report_is_completion & (|(report_pick & err_timeout));
+
+  assign report_grant = report_pick & {WRITE_TRACKERS{report_is_grant}};
+  assign report_poison_in = report_pick & {WRITE_TRACKERS{report_is_poison_in}};
+  assign report_poison_out = report_pick & {WRITE_TRACKERS{report_is_poison_out}};
+  assign report_completion = report_pick & {WRITE_TRACKERS{report_is_completion}};
+  assign report_timeout = report_pick & {WRITE_TRACKERS{report_is_timeout}};
+  assign report_is_protocol = ~report_is_grant & ~report_is_poison_in & ~report_is_poison_out &
+      ~report_is_completion & ~report_is_timeout & (|(report_pick & err_protocol));
+  assign report_protocol = report_pick & {WRITE_TRACKERS{report_is_protocol}};
+  assign report_protocol_data = report_pick & {WRITE_TRACKERS{~report_is_grant &
+      ~report_is_poison_in & ~report_is_poison_out & ~report_is_completion & ~report_is_timeout &
+      ~report_is_protocol}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_type_reg <= IOCB_ERR_GRANT;
+      err_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+    end else begin
+      err_valid_reg <= report_any;
+      err_index_reg <= report_index;
+      if (report_is_grant) begin
+        err_type_reg <= IOCB_ERR_GRANT;
+      end else if (report_is_poison_in) begin
+        err_type_reg <= IOCB_ERR_POISON_IN;
+      end else if (report_is_poison_out) begin
+        err_type_reg <= IOCB_ERR_POISON_OUT;
+      end else if (report_is_completion) begin
+        err_type_reg <= IOCB_ERR_COMPLETION;
+      end else if (report_is_timeout) begin
+        err_type_reg <= IOCB_ERR_WRITE_TIMEOUT;
+      end else begin
+        err_type_reg <= IOCB_ERR_PROTOCOL;
+      end
+    end
+  end
+
+  // COMMIT LINE
+  reg [LINE_ADDR_WIDTH-1:0] commit_line;
+  integer commit_select;
+
+  always @* begin
+    commit_line = {LINE_ADDR_WIDTH{1'b0}};
+    for (commit_select = 0; commit_select < WRITE_TRACKERS; commit_select = commit_select + 1) begin
+      commit_line = commit_line |
+          (wt_line_flat[commit_select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
+           {LINE_ADDR_WIDTH{commit_onehot[commit_select]}});
+    end
+  end
+
+  // OUTPUTS
+  assign wt_free_valid = free_valid_reg;
+  assign wt_free_index = free_index_reg;
+  assign wt_commit_valid = commit_valid;
+  assign wt_commit_index = commit_index;
+  assign wt_commit_line = commit_line;
+  assign wt_retire_valid = retire_valid;
+  assign wt_retire_index = retire_index;
+  assign wt_bdone_valid = retire_valid_reg;
+  assign wt_bdone_bidx = bdone_bidx_reg;
+  assign wt_bdone_resp = bdone_resp_reg;
+  assign m_wreq_valid = wreq_valid_reg;
+  assign m_wreq_opcode = wreq_opcode_reg;
+  assign m_wreq_index = wreq_index_reg;
+  assign m_wreq_home = wreq_home_reg;
+  assign m_wreq_line = wreq_line_reg;
+  assign m_wreq_attr = wreq_attr_reg;
+  assign m_wreq_allow_retry = wreq_allow_retry_reg;
+  assign m_ack_valid = ack_valid_reg;
+  assign m_ack_index = ack_index_reg;
+  assign m_ack_home = ack_home_reg;
+  assign err_valid = err_valid_reg;
+  assign err_type = err_type_reg;
+  assign err_index = err_index_reg;
+
 endmodule

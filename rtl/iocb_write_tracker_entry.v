@@ -1,0 +1,443 @@
+// State of one write tracker from allocation until it is free again.
+module iocb_write_tracker_entry #(
+    parameter LINE_ADDR_WIDTH = 42,
+    parameter B_INDEX_WIDTH = 7
+) (
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_line,
+    alloc_home,
+    alloc_rtype,
+    alloc_nosnoop,
+    alloc_poison,
+    alloc_bidx,
+    line_done_valid,
+    line_done_full,
+    may_request,
+    may_commit,
+    send_valid,
+    launch_valid,
+    rsp_valid,
+    rsp_opcode,
+    rsp_error,
+    dat_valid,
+    dat_poison,
+    dat_error,
+    regrant_valid,
+    release_valid,
+    commit_valid,
+    device_issue_valid,
+    retire_valid,
+    ack_taken,
+    ack_sending,
+    report_grant,
+    report_poison_in,
+    report_poison_out,
+    report_completion,
+    report_timeout,
+    report_protocol,
+    report_protocol_data,
+    timeout_tick,
+    busy,
+    line,
+    home,
+    bidx,
+    resp,
+    full,
+    attr,
+    wb_poison,
+    request,
+    request_allow_retry,
+    granted,
+    device_ready,
+    data_expected,
+    answer_device,
+    ack_pending,
+    err_grant,
+    err_poison_in,
+    err_poison_out,
+    err_completion,
+    err_timeout,
+    err_protocol,
+    err_protocol_data,
+    finish
+);
+
+  `include "iocb_defs.vh"
+
+  localparam STATE_WIDTH = 4;
+  localparam [STATE_WIDTH-1:0] STATE_FREE = 4'd0;
+  localparam [STATE_WIDTH-1:0] STATE_FILL = 4'd1;  // W beats still arriving
+  localparam [STATE_WIDTH-1:0] STATE_ASK = 4'd2;  // first request, allow_retry 1
+  localparam [STATE_WIDTH-1:0] STATE_SENT = 4'd3;
+  localparam [STATE_WIDTH-1:0] STATE_RETRIED = 4'd4;
+  localparam [STATE_WIDTH-1:0] STATE_RESEND = 4'd5;  // after the credit grant, allow_retry 0
+  localparam [STATE_WIDTH-1:0] STATE_GRANTED = 4'd6;
+  localparam [STATE_WIDTH-1:0] STATE_DEVICE_WAIT = 4'd7;
+  localparam [STATE_WIDTH-1:0] STATE_DEVICE_SENT = 4'd8;
+  localparam [STATE_WIDTH-1:0] STATE_RETIRE = 4'd9;  // device write waiting for the retire port
+  localparam [STATE_WIDTH-1:0] STATE_DRAIN = 4'd10;  // retired, reports or ack still pending
+
+  localparam TICK_COUNT_WIDTH = 2;
+  localparam [TICK_COUNT_WIDTH-1:0] TICKS_TO_TIMEOUT = 2'd2;  // third tick times out
+  localparam [TICK_COUNT_WIDTH-1:0] TICKS_REPORTED = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire alloc_valid;
+  input wire [LINE_ADDR_WIDTH-1:0] alloc_line;
+  input wire [IOCB_HOME_WIDTH-1:0] alloc_home;
+  input wire [IOCB_RTYPE_WIDTH-1:0] alloc_rtype;
+  input wire alloc_nosnoop;
+  input wire alloc_poison;
+  input wire [B_INDEX_WIDTH-1:0] alloc_bidx;
+  input wire line_done_valid;
+  input wire line_done_full;
+  input wire may_request;
+  input wire may_commit;
+  input wire send_valid;
+  input wire launch_valid;
+  input wire rsp_valid;
+  input wire [IOCB_FAB_OPCODE_WIDTH-1:0] rsp_opcode;
+  input wire [IOCB_FAB_ERROR_WIDTH-1:0] rsp_error;
+  input wire dat_valid;
+  input wire dat_poison;
+  input wire [IOCB_FAB_ERROR_WIDTH-1:0] dat_error;
+  input wire regrant_valid;
+  input wire release_valid;
+  input wire commit_valid;
+  input wire device_issue_valid;
+  input wire retire_valid;
+  input wire ack_taken;
+  input wire ack_sending;  // acknowledgement waits in the output register
+  input wire report_grant;
+  input wire report_poison_in;
+  input wire report_poison_out;
+  input wire report_completion;
+  input wire report_timeout;
+  input wire report_protocol;
+  input wire report_protocol_data;
+  input wire timeout_tick;
+  output wire busy;
+  output wire [LINE_ADDR_WIDTH-1:0] line;
+  output wire [IOCB_HOME_WIDTH-1:0] home;
+  output wire [B_INDEX_WIDTH-1:0] bidx;
+  output wire [IOCB_AXI_RESP_WIDTH-1:0] resp;
+  output wire full;
+  output wire [IOCB_ATTR_WIDTH-1:0] attr;
+  output wire wb_poison;
+  output wire request;
+  output wire request_allow_retry;
+  output wire granted;
+  output wire device_ready;
+  output wire data_expected;
+  output wire answer_device;
+  output wire ack_pending;
+  output wire err_grant;
+  output wire err_poison_in;
+  output wire err_poison_out;
+  output wire err_completion;
+  output wire err_timeout;
+  output wire err_protocol;
+  output wire err_protocol_data;
+  output wire finish;
+
+  function automatic [IOCB_AXI_RESP_WIDTH-1:0] mapped_resp;
+    input [IOCB_FAB_ERROR_WIDTH-1:0] code;
+    begin
+      case (code)
+        IOCB_FAB_OK: mapped_resp = IOCB_RESP_OKAY;
+        IOCB_FAB_NONEXISTENT: mapped_resp = IOCB_RESP_DECERR;
+        default: mapped_resp = IOCB_RESP_SLVERR;
+      endcase
+    end
+  endfunction
+
+  // DECERR over SLVERR over OKAY, which is the numeric order of the codes.
+  function automatic [IOCB_AXI_RESP_WIDTH-1:0] worse_resp;
+    input [IOCB_AXI_RESP_WIDTH-1:0] first;
+    input [IOCB_AXI_RESP_WIDTH-1:0] second;
+    begin
+      worse_resp = (first > second) ? first : second;
+    end
+  endfunction
+
+  // STATE
+  reg [STATE_WIDTH-1:0] state_reg;
+  reg [STATE_WIDTH-1:0] state_next;
+  reg busy_reg;
+  reg device_reg;
+  reg full_reg;
+  reg nosnoop_reg;
+  reg noncoherent_reg;
+  reg aw_poison_reg;
+  reg sent_own_data_reg;
+  reg sent_allow_retry_reg;
+  reg grant_bad_reg;  // grant data poisoned or grant error
+  reg grant_bad_next;
+  reg [IOCB_AXI_RESP_WIDTH-1:0] resp_reg;
+  reg [IOCB_AXI_RESP_WIDTH-1:0] resp_next;
+  reg [TICK_COUNT_WIDTH-1:0] ticks_reg;
+  reg [TICK_COUNT_WIDTH-1:0] ticks_next;
+  reg launched_reg;
+  reg ack_pending_reg;
+  reg err_grant_reg;
+  reg err_poison_in_reg;
+  reg err_poison_out_reg;
+  reg err_completion_reg;
+  reg err_timeout_reg;
+  reg err_protocol_reg;
+  reg err_protocol_data_reg;  // an unexpected data message can meet an unexpected response
+  reg [LINE_ADDR_WIDTH-1:0] line_reg;
+  reg [IOCB_HOME_WIDTH-1:0] home_reg;
+  reg [B_INDEX_WIDTH-1:0] bidx_reg;
+
+  // ANSWERS
+  wire waits_grant;
+  wire waits_grant_data;
+  wire waits_retry;
+  wire waits_completion;
+  wire take_grant;
+  wire take_grant_data;
+  wire take_retry;
+  wire take_completion;
+  wire rsp_unexpected;
+  wire dat_unexpected;
+  wire answered;
+  wire waiting;
+  wire reports_pending;
+
+  assign waits_grant = (state_reg == STATE_SENT) & ~sent_own_data_reg;
+  assign waits_grant_data = (state_reg == STATE_SENT) & sent_own_data_reg;
+  assign waits_retry = (state_reg == STATE_SENT) & sent_allow_retry_reg;
+  assign waits_completion = state_reg == STATE_DEVICE_SENT;
+
+  assign take_grant = rsp_valid & (rsp_opcode == IOCB_RSP_GRANT) & waits_grant;
+  assign take_retry = rsp_valid & (rsp_opcode == IOCB_RSP_RETRY) & waits_retry;
+  assign take_completion = rsp_valid & (rsp_opcode == IOCB_RSP_COMPLETION) & waits_completion;
+  assign take_grant_data = dat_valid & waits_grant_data;
+  assign rsp_unexpected = rsp_valid & ~take_grant & ~take_retry & ~take_completion;
+  assign dat_unexpected = dat_valid & ~take_grant_data;
+
+  assign answered = take_grant | take_grant_data | take_completion;
+  assign waiting = launched_reg & ((state_reg == STATE_SENT) | (state_reg == STATE_RETRIED) |
+      (state_reg == STATE_RESEND) | (state_reg == STATE_DEVICE_SENT));
+
+  assign reports_pending = ack_pending_reg | ack_sending | err_grant_reg | err_poison_in_reg |
+      err_poison_out_reg | err_completion_reg | err_timeout_reg | err_protocol_reg |
+      err_protocol_data_reg;
+
+  // NEXT STATE
+  always @* begin
+    state_next = state_reg;
+    grant_bad_next = grant_bad_reg;
+    resp_next = resp_reg;
+
+    case (state_reg)
+      STATE_FILL: begin
+        if (line_done_valid) begin
+          state_next = device_reg ? STATE_DEVICE_WAIT : STATE_ASK;
+        end
+      end
+      STATE_ASK: begin
+        if (send_valid) begin
+          state_next = STATE_SENT;
+        end
+      end
+      STATE_SENT: begin
+        if (take_grant) begin
+          state_next = STATE_GRANTED;
+          grant_bad_next = rsp_error != IOCB_FAB_OK;
+          resp_next = mapped_resp(rsp_error);
+        end else if (take_grant_data) begin
+          state_next = STATE_GRANTED;
+          grant_bad_next = dat_poison | (dat_error != IOCB_FAB_OK);
+          resp_next = worse_resp(
+              mapped_resp(dat_error), dat_poison ? IOCB_RESP_SLVERR : IOCB_RESP_OKAY
+          );
+        end else if (take_retry) begin
+          state_next = STATE_RETRIED;
+        end
+      end
+      STATE_RETRIED: begin
+        if (regrant_valid) begin
+          state_next = STATE_RESEND;
+        end
+      end
+      STATE_RESEND: begin
+        if (send_valid) begin
+          state_next = STATE_SENT;
+        end
+      end
+      STATE_GRANTED: begin
+        if (commit_valid) begin
+          state_next = STATE_DRAIN;  // a commit retires in its own cycle
+        end else if (release_valid) begin
+          // The grant is given back unused, so its data, poison and error go
+          // with it and the next grant decides the line result.
+          state_next = STATE_ASK;
+          grant_bad_next = 1'b0;
+          resp_next = IOCB_RESP_OKAY;
+        end
+      end
+      STATE_DEVICE_WAIT: begin
+        if (device_issue_valid) begin
+          state_next = STATE_DEVICE_SENT;
+        end
+      end
+      STATE_DEVICE_SENT: begin
+        if (take_completion) begin
+          state_next = STATE_RETIRE;
+          resp_next = mapped_resp(rsp_error);
+        end
+      end
+      STATE_RETIRE: begin
+        if (retire_valid) begin
+          state_next = STATE_DRAIN;
+        end
+      end
+      STATE_DRAIN: begin
+        if (!reports_pending) begin
+          state_next = STATE_FREE;
+        end
+      end
+      default: begin
+        state_next = state_reg;
+      end
+    endcase
+
+    if (alloc_valid) begin
+      state_next = line_done_valid ? STATE_ASK : STATE_FILL;
+      grant_bad_next = 1'b0;
+      resp_next = IOCB_RESP_OKAY;
+    end
+  end
+
+  // TIMEOUT
+  // A wait starts when the request or device write leaves for the fabric
+  // port and lasts through a RETRY until the resend leaves. The count
+  // saturates once the timeout is reported, so a wait is logged once.
+  wire timeout_event;
+
+  always @* begin
+    ticks_next = ticks_reg;
+    if (launch_valid) begin
+      ticks_next = {TICK_COUNT_WIDTH{1'b0}};
+    end else if (waiting && timeout_tick && !answered && ticks_reg != TICKS_REPORTED) begin
+      ticks_next = ticks_reg + 1'b1;
+    end
+  end
+
+  assign timeout_event = waiting & timeout_tick & ~answered & ~launch_valid &
+      (ticks_reg == TICKS_TO_TIMEOUT);
+
+  // REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_FREE;
+      busy_reg <= 1'b0;
+      device_reg <= 1'b0;
+      full_reg <= 1'b0;
+      nosnoop_reg <= 1'b0;
+      noncoherent_reg <= 1'b0;
+      aw_poison_reg <= 1'b0;
+      sent_own_data_reg <= 1'b0;
+      sent_allow_retry_reg <= 1'b0;
+      grant_bad_reg <= 1'b0;
+      resp_reg <= IOCB_RESP_OKAY;
+      ticks_reg <= {TICK_COUNT_WIDTH{1'b0}};
+      launched_reg <= 1'b0;
+      ack_pending_reg <= 1'b0;
+      err_grant_reg <= 1'b0;
+      err_poison_in_reg <= 1'b0;
+      err_poison_out_reg <= 1'b0;
+      err_completion_reg <= 1'b0;
+      err_timeout_reg <= 1'b0;
+      err_protocol_reg <= 1'b0;
+      err_protocol_data_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      grant_bad_reg <= grant_bad_next;
+      resp_reg <= resp_next;
+      ticks_reg <= ticks_next;
+
+      if (alloc_valid || (granted && release_valid)) begin
+        launched_reg <= 1'b0;
+      end else if (launch_valid) begin
+        launched_reg <= 1'b1;
+      end
+
+      if (alloc_valid) begin
+        busy_reg <= 1'b1;
+      end else if (retire_valid) begin
+        busy_reg <= 1'b0;
+      end
+
+      if (alloc_valid) begin
+        device_reg <= alloc_rtype == IOCB_RTYPE_DEVICE;
+        nosnoop_reg <= alloc_nosnoop;
+        noncoherent_reg <= alloc_rtype == IOCB_RTYPE_NONCOHERENT;
+        aw_poison_reg <= alloc_poison;
+      end
+
+      if (line_done_valid) begin
+        full_reg <= line_done_full;
+      end
+
+      if (send_valid) begin
+        sent_own_data_reg <= ~full_reg;
+        sent_allow_retry_reg <= state_reg == STATE_ASK;
+      end
+
+      ack_pending_reg <= (ack_pending_reg & ~ack_taken) | take_grant | take_grant_data;
+      err_grant_reg <= (err_grant_reg & ~report_grant) |
+          (take_grant & (rsp_error != IOCB_FAB_OK)) |
+          (take_grant_data & (dat_error != IOCB_FAB_OK));
+      err_poison_in_reg <= (err_poison_in_reg & ~report_poison_in) | (take_grant_data & dat_poison);
+      err_poison_out_reg <= (err_poison_out_reg & ~report_poison_out) |
+          ((commit_valid | device_issue_valid) & aw_poison_reg);
+      err_completion_reg <= (err_completion_reg & ~report_completion) |
+          (take_completion & (rsp_error != IOCB_FAB_OK));
+      err_timeout_reg <= (err_timeout_reg & ~report_timeout) | timeout_event;
+      err_protocol_reg <= (err_protocol_reg & ~report_protocol) | rsp_unexpected;
+      err_protocol_data_reg <= (err_protocol_data_reg & ~report_protocol_data) | dat_unexpected;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      line_reg <= alloc_line;
+      home_reg <= alloc_home;
+      bidx_reg <= alloc_bidx;
+    end
+  end
+
+  // OUTPUTS
+  assign busy = busy_reg;
+  assign line = line_reg;
+  assign home = home_reg;
+  assign bidx = bidx_reg;
+  assign resp = resp_reg;
+  assign full = full_reg;
+  assign attr[IOCB_ATTR_NOSNOOP_BIT] = nosnoop_reg;
+  assign attr[IOCB_ATTR_NONCOHERENT_BIT] = noncoherent_reg;
+  assign attr[IOCB_ATTR_DEVICE_BIT] = device_reg;
+  assign wb_poison = aw_poison_reg | grant_bad_reg;
+  assign request = ((state_reg == STATE_ASK) & may_request) | (state_reg == STATE_RESEND);
+  assign request_allow_retry = state_reg == STATE_ASK;
+  assign granted = state_reg == STATE_GRANTED;
+  assign device_ready = (state_reg == STATE_DEVICE_WAIT) & may_commit;
+  assign data_expected = waits_grant_data;
+  assign answer_device = take_completion;
+  assign ack_pending = ack_pending_reg;
+  assign err_grant = err_grant_reg;
+  assign err_poison_in = err_poison_in_reg;
+  assign err_poison_out = err_poison_out_reg;
+  assign err_completion = err_completion_reg;
+  assign err_timeout = err_timeout_reg;
+  assign err_protocol = err_protocol_reg;
+  assign err_protocol_data = err_protocol_data_reg;
+  assign finish = (state_reg == STATE_DRAIN) & ~reports_pending;
+
+endmodule
