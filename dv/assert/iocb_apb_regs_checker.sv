@@ -46,11 +46,13 @@ module iocb_apb_regs_checker #(
                         IOCB_REG_ERR_ADDR_HI, IOCB_REG_ERR_INFO, IOCB_REG_ERR_TAG}) begin
       return 1'b1;
     end
-    if (address >= IOCB_REG_ERR_COUNT && address < IOCB_REG_ERR_COUNT + COUNT_STRIDE * ERR_TYPES &&
+    if (int'(address) >= int'(IOCB_REG_ERR_COUNT) &&
+        int'(address) < int'(IOCB_REG_ERR_COUNT) + COUNT_STRIDE * ERR_TYPES &&
         address[1:0] == 2'b00) begin
       return 1'b1;
     end
-    if (address >= IOCB_REG_REGION && address < IOCB_REG_REGION + IOCB_REGION_STRIDE * REGIONS &&
+    if (int'(address) >= int'(IOCB_REG_REGION) &&
+        int'(address) < int'(IOCB_REG_REGION) + IOCB_REGION_STRIDE * REGIONS &&
         address[1:0] == 2'b00) begin
       return 1'b1;
     end

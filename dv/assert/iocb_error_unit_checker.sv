@@ -46,18 +46,18 @@ module iocb_error_unit_checker #(
 
   always_comb begin
     arrived = '0;
-    if (fe_err_valid && fe_err_type < ERR_TYPES) arrived[fe_err_type] = 1'b1;
-    if (wt_err_valid && wt_err_type < ERR_TYPES) arrived[wt_err_type] = 1'b1;
-    if (rt_err_valid && rt_err_type < ERR_TYPES) arrived[rt_err_type] = 1'b1;
-    if (fp_err_valid && fp_err_type < ERR_TYPES) arrived[fp_err_type] = 1'b1;
+    if (fe_err_valid && int'(fe_err_type) < ERR_TYPES) arrived[fe_err_type] = 1'b1;
+    if (wt_err_valid && int'(wt_err_type) < ERR_TYPES) arrived[wt_err_type] = 1'b1;
+    if (rt_err_valid && int'(rt_err_type) < ERR_TYPES) arrived[rt_err_type] = 1'b1;
+    if (fp_err_valid && int'(fp_err_type) < ERR_TYPES) arrived[fp_err_type] = 1'b1;
   end
 
   // verilog_format: off
   // EVENT TYPES
   types_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!fe_err_valid || fe_err_type < ERR_TYPES) && (!wt_err_valid || wt_err_type < ERR_TYPES) &&
-      (!rt_err_valid || rt_err_type < ERR_TYPES) && (!fp_err_valid || fp_err_type < ERR_TYPES))
+      (!fe_err_valid || int'(fe_err_type) < ERR_TYPES) && (!wt_err_valid || int'(wt_err_type) < ERR_TYPES) &&
+      (!rt_err_valid || int'(rt_err_type) < ERR_TYPES) && (!fp_err_valid || int'(fp_err_type) < ERR_TYPES))
   else $error("%m: error event with a type outside the %0d known types", ERR_TYPES);
 
   // INTERRUPT STATUS
@@ -102,10 +102,10 @@ module iocb_error_unit_checker #(
 
   always_comb begin
     for (int error_type = 0; error_type < ERR_TYPES; error_type++) begin
-      events[error_type] = int'(fe_err_valid && fe_err_type == error_type) +
-                           int'(wt_err_valid && wt_err_type == error_type) +
-                           int'(rt_err_valid && rt_err_type == error_type) +
-                           int'(fp_err_valid && fp_err_type == error_type);
+      events[error_type] = int'(fe_err_valid && int'(fe_err_type) == error_type) +
+                           int'(wt_err_valid && int'(wt_err_type) == error_type) +
+                           int'(rt_err_valid && int'(rt_err_type) == error_type) +
+                           int'(fp_err_valid && int'(fp_err_type) == error_type);
     end
   end
 
