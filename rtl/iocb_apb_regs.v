@@ -290,7 +290,7 @@ module iocb_apb_regs #(
     end
   end
 
-  assign s_apb_pready = pready_reg;
+  assign s_apb_pready = pready_reg && rst_n;
   assign s_apb_prdata = prdata_reg;
   assign s_apb_pslverr = pslverr_reg;
 

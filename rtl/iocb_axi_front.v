@@ -265,10 +265,22 @@ module iocb_axi_front #(
   // ACCEPTANCE STAMPS
   reg [IOCB_STAMP_WIDTH-1:0] stamp_reg;
 
+  wire aw_ready;
+  wire ar_ready;
+  wire w_ready;
   wire aw_fire;
   wire ar_fire;
   wire [IOCB_STAMP_WIDTH-1:0] aw_stamp;
   wire [IOCB_STAMP_WIDTH-1:0] ar_stamp;
+
+  // NO TRANSFER IN RESET
+  // The skid buffers clear at the first edge of reset, so their outputs are
+  // gated to keep every channel idle in the reset cycle before that edge.
+  assign s_axi_awready = aw_ready && rst_n;
+  assign s_axi_arready = ar_ready && rst_n;
+  assign s_axi_wready = w_ready && rst_n;
+  assign s_axi_bvalid = b_out_valid && rst_n;
+  assign s_axi_rvalid = r_out_valid && rst_n;
 
   assign aw_fire = s_axi_awvalid && s_axi_awready;
   assign ar_fire = s_axi_arvalid && s_axi_arready;
@@ -317,7 +329,7 @@ module iocb_axi_front #(
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(s_axi_awvalid),
-      .s_ready(s_axi_awready),
+      .s_ready(aw_ready),
       .s_id(s_axi_awid),
       .s_addr(s_axi_awaddr),
       .s_len(s_axi_awlen),
@@ -395,7 +407,7 @@ module iocb_axi_front #(
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(s_axi_arvalid),
-      .s_ready(s_axi_arready),
+      .s_ready(ar_ready),
       .s_id(s_axi_arid),
       .s_addr(s_axi_araddr),
       .s_len(s_axi_arlen),
@@ -474,7 +486,7 @@ module iocb_axi_front #(
       .clk(clk),
       .rst_n(rst_n),
       .s_axi_wvalid(s_axi_wvalid),
-      .s_axi_wready(s_axi_wready),
+      .s_axi_wready(w_ready),
       .s_axi_wdata(s_axi_wdata),
       .s_axi_wstrb(s_axi_wstrb),
       .s_axi_wlast(s_axi_wlast),
@@ -496,6 +508,9 @@ module iocb_axi_front #(
   );
 
   // B AND R SKID BUFFERS
+  wire b_out_valid;
+  wire r_out_valid;
+
   iocb_skid_buffer #(
       .WIDTH(B_SKID_WIDTH)
   ) u_b_skid (
@@ -504,8 +519,8 @@ module iocb_axi_front #(
       .s_valid(s_b_valid),
       .s_ready(s_b_ready),
       .s_data({s_b_id, s_b_resp}),
-      .m_valid(s_axi_bvalid),
-      .m_ready(s_axi_bready),
+      .m_valid(b_out_valid),
+      .m_ready(s_axi_bready && rst_n),
       .m_data({s_axi_bid, s_axi_bresp})
   );
 
@@ -517,8 +532,8 @@ module iocb_axi_front #(
       .s_valid(s_r_valid),
       .s_ready(s_r_ready),
       .s_data({s_r_id, s_r_data, s_r_resp, s_r_last, s_r_poison}),
-      .m_valid(s_axi_rvalid),
-      .m_ready(s_axi_rready),
+      .m_valid(r_out_valid),
+      .m_ready(s_axi_rready && rst_n),
       .m_data({
         s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_ruser[IOCB_RUSER_POISON_BIT]
       })

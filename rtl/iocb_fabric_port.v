@@ -298,7 +298,7 @@ module iocb_fabric_port #(
     end
   end
 
-  assign m_fab_link_req = link_req_reg;
+  assign m_fab_link_req = link_req_reg && rst_n;
   assign link_up = link_up_reg;
 
   // CREDITS
@@ -475,7 +475,7 @@ module iocb_fabric_port #(
     end
   end
 
-  assign m_fab_rreq_valid = rreq_valid_reg;
+  assign m_fab_rreq_valid = rreq_valid_reg && rst_n;
   assign m_fab_rreq_opcode = rreq_opcode_reg;
   assign m_fab_rreq_txn = rreq_txn_reg;
   assign m_fab_rreq_home = rreq_home_reg;
@@ -484,7 +484,7 @@ module iocb_fabric_port #(
   assign m_fab_rreq_mask = rreq_mask_reg;
   assign m_fab_rreq_allow_retry = rreq_allow_retry_reg;
 
-  assign m_fab_wreq_valid = wreq_valid_reg;
+  assign m_fab_wreq_valid = wreq_valid_reg && rst_n;
   assign m_fab_wreq_opcode = wreq_opcode_reg;
   assign m_fab_wreq_txn = wreq_txn_reg;
   assign m_fab_wreq_home = wreq_home_reg;
@@ -492,7 +492,7 @@ module iocb_fabric_port #(
   assign m_fab_wreq_attr = wreq_attr_reg;
   assign m_fab_wreq_allow_retry = wreq_allow_retry_reg;
 
-  assign m_fab_dat_valid = dat_valid_reg;
+  assign m_fab_dat_valid = dat_valid_reg && rst_n;
   assign m_fab_dat_opcode = dat_opcode_reg;
   assign m_fab_dat_txn = dat_txn_reg;
   assign m_fab_dat_home = dat_home_reg;
@@ -504,7 +504,7 @@ module iocb_fabric_port #(
   // The write-back interface carries no atomic opcode to this port.
   assign m_fab_dat_atomic = {IOCB_OPCODE_WIDTH{1'b0}};
 
-  assign m_fab_rsp_valid = rsp_valid_reg;
+  assign m_fab_rsp_valid = rsp_valid_reg && rst_n;
   assign m_fab_rsp_opcode = rsp_opcode_reg;
   assign m_fab_rsp_txn = rsp_txn_reg;
   assign m_fab_rsp_snoop_id = rsp_snoop_id_reg;

@@ -265,8 +265,8 @@ module iocb_fabric_port_credits #(
     end
   end
 
-  assign s_fab_snp_credit = snoop_credit_reg;
-  assign s_fab_rsp_credit = rsp_in_credit_reg;
-  assign s_fab_dat_credit = dat_in_credit_reg;
+  assign s_fab_snp_credit = snoop_credit_reg && rst_n;
+  assign s_fab_rsp_credit = rsp_in_credit_reg && rst_n;
+  assign s_fab_dat_credit = dat_in_credit_reg && rst_n;
 
 endmodule

@@ -32,6 +32,10 @@ module iocb_apb_regs_checker #(
   assign access_done = s_apb_psel && s_apb_penable && s_apb_pready;
   assign write_done  = access_done && s_apb_pwrite;
 
+  initial begin
+    reset_seen = 1'b0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
@@ -79,8 +83,9 @@ module iocb_apb_regs_checker #(
 
   // READY
   ready_follows_reset :
-  assert property (@(posedge clk) reset_seen |-> s_apb_pready == $past(rst_n))
-  else $error("%m: pready %0b with rst_n %0b in the cycle before", s_apb_pready, $past(rst_n));
+  assert property (@(posedge clk) reset_seen |-> s_apb_pready == (rst_n && $past(rst_n)))
+  else $error("%m: pready %0b with rst_n %0b now and %0b in the cycle before", s_apb_pready,
+              rst_n, $past(rst_n));
 
   // RESPONSE
   error_for_unmapped :
