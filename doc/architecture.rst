@@ -2,39 +2,327 @@ Microarchitecture
 =================
 
 The bridge is one clock domain with one synchronous active-low reset. Every
-unit below is a module of its own, instantiated once in ``iocb_top`` and
-connected by name. Shared widths and encodings come from
-``rtl/include/iocb_defs.vh``. A tracker index is also the tracker's row in its
-RAMs and the low bits of its fabric transaction ID.
+unit is a module of its own, instantiated once in ``iocb_top`` and connected
+by name. Shared widths and encodings come from ``rtl/include/iocb_defs.vh``.
+A tracker index is also the tracker's row in its RAMs and the low bits of its
+fabric transaction ID. The builds and their parameters are listed in the
+interface specification, section Builds.
 
 Units
 -----
 
-=====================  ===================================================
-Module                 Contents
-=====================  ===================================================
-``iocb_axi_front``     AXI skid buffers, acceptance stamps, burst splitting,
-                       W lane placement, local errors, per-ID write burst
-                       counts
-``iocb_addr_map``      region compare for the AW and AR heads
-``iocb_order_table``   allocation pipeline and CAM, ID and ID-and-tag lists,
-                       same-line links, read ordering pointers, commit
-                       eligibility and chain successors
-``iocb_write_tracker`` write tracker state, free list, ownership buffer, grant
-                       data and byte mask RAMs, ownership requests, grants,
-                       releases, commit picker and chain, write-back, retire
-``iocb_read_tracker``  read tracker state, free list, read data RAM, snapshot
-                       reads, watch and replay, read timeouts
-``iocb_resp_rob``      B burst table with per-ID order, R burst table, R beat
-                       generation
-``iocb_snoop_engine``  snoop queue, two-stage CAM, hold, release and miss,
-                       parked snoops, snoop responses
-``iocb_fabric_port``   link activation, credits, lane and channel
-                       arbitration, retry lists, message dispatch
-``iocb_maint_atomic``  device order, barriers
-``iocb_error_unit``    error log, counters, timeout tick, interrupt
-``iocb_apb_regs``      APB slave and register file
-=====================  ===================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Module
+     - Submodules
+     - Contents
+   * - ``iocb_axi_front``
+     - ``iocb_axi_front_split`` (one per address channel),
+       ``iocb_axi_front_wdata``
+     - burst queues, acceptance stamps, map lookup, local errors, burst
+       splitting, W lane placement, B and R skid buffers
+   * - ``iocb_addr_map``
+     - none
+     - region compare for the AW and AR queue heads
+   * - ``iocb_order_table``
+     - ``iocb_order_table_write_entry``, ``iocb_order_table_read_entry``
+     - allocation compare and link, ID and ID-and-tag lists, same-line links,
+       read pointers, commit eligibility, chain successors
+   * - ``iocb_write_tracker``
+     - ``iocb_write_tracker_entry``, ``iocb_write_tracker_commit``,
+       ``iocb_write_tracker_writeback``
+     - tracker state, free list, ownership requests, grants, releases, commit
+       selection, write-back RAMs and merge, retire
+   * - ``iocb_read_tracker``
+     - ``iocb_read_tracker_entry``
+     - tracker state, free list, request mask and read data RAMs, snapshot
+       reads, watch and replay, read timeouts
+   * - ``iocb_resp_rob``
+     - ``iocb_resp_rob_bresp``, ``iocb_resp_rob_rlist``,
+       ``iocb_resp_rob_rbeat``, ``iocb_resp_rob_free_list``
+     - B burst table with per-ID order, R burst table and start pick, R beat
+       generation
+   * - ``iocb_snoop_engine``
+     - none
+     - two-stage CAM, hold, release and miss, parking slots, response queue
+   * - ``iocb_fabric_port``
+     - ``iocb_fabric_port_credits``, ``iocb_fabric_port_dispatch``,
+       ``iocb_fabric_port_pending``, ``iocb_fabric_port_retry``
+     - link, credits, output registers, inbound decode and checks, retry
+       lists
+   * - ``iocb_maint_atomic``
+     - none
+     - device queue, barrier table
+   * - ``iocb_error_unit``
+     - none
+     - error log, counters, timeout tick, interrupt
+   * - ``iocb_apb_regs``
+     - none
+     - APB slave and register file
+
+Far atomics are not built. The front end accepts the atomic opcodes on AW,
+the write tracker ignores the opcode, and ``m_fab_dat_atomic`` is tied to
+zero.
+
+Pipelines
+---------
+
+Cycle counts below are for an idle bridge with credits in hand. A later
+stage that is busy stalls the earlier ones through its ready.
+
+=====================  ======  ================================================
+Path                   Stages  Steps
+=====================  ======  ================================================
+allocation             3       front end queue head (map lookup, checks,
+                               first line), ordering table transfer (compare
+                               against the table and the bypass), link
+read issue             4       AR handshake in cycle 0, line operation in
+                               cycle 1, ``rt_alloc`` in cycle 2, request
+                               register in cycle 3, ``m_fab_rreq_valid`` in
+                               cycle 4
+snoop decision         4       inbound register, stage one compare, stage two
+                               decision, response queue, then the response
+                               out register (``s_fab_snp_valid`` in cycle t,
+                               an unheld answer on ``m_fab_rsp_valid`` in
+                               t + 4)
+commit and write-back  4       commit select with ``wt_commit``,
+                               ``wt_retire`` and the RAM read (cycle t), merge
+                               into a write-back queue (t + 1), port handshake
+                               (t + 2), data out register (``m_fab_dat_valid``
+                               in t + 3). A new chain comes from a full pick
+                               registered one cycle earlier.
+R beat generation      6       start pick, burst lookup with the burst fields
+                               RAM read, field decode into the start FIFO,
+                               beat (read data RAM read), output register,
+                               output FIFO, then the R skid buffer
+fabric in              2       inbound register and checks (message in t,
+                               unit sees it in t + 1), credit pulse in t + 2
+fabric out             1       one output register per channel and lane
+=====================  ======  ================================================
+
+Allocation
+~~~~~~~~~~
+
+Each address channel holds an active burst and a two-entry queue. The map is
+looked up at the head of the queue, so a region write can reach a burst that
+was accepted but is still queued. The head produces one line operation per
+contiguous run of beats in a line, so an INCR burst gives
+``((aligned start + bytes - 1) >> 6) - (start >> 6) + 1`` lines. A WRAP burst
+with a container of 64 bytes or less is one line. A larger one is
+``container / 64`` lines, plus one when the start is not line aligned, because
+the first line is visited again at the end. The burst record and the first
+line may transfer in the same cycle.
+
+We keep order of acceptance with 12-bit stamps (``IOCB_STAMP_WIDTH``). A read
+leaves the head of its queue only after every older write burst of its ID has
+handed over its last line in an earlier cycle, found by a stamp compare over
+the four pending bursts of the other channel (active, two queued, input). A
+device burst hands over lines only after every older burst of the other
+channel has handed over all of its lines. A barrier is never looked up in the
+map. It goes as one line operation of type coherent, and its W beats are
+dropped. The measured idle path is one cycle from AR handshake to line
+operation, and the full build hands over 64 write and 64 read lines in 66
+cycles.
+
+The ordering table compares a new line in the transfer cycle and links it in
+the next. A write takes ``wt_free_index`` and pulses ``wt_alloc`` in the
+transfer cycle, because the write free list pops every cycle. A read takes
+``rt_free_index`` in the link stage and pulses ``rt_alloc`` one cycle after
+the transfer. If the write that the compare found retires during the compare
+or the link, the new request goes behind that write's own predecessor.
+Masking the freed tracker alone is not enough when a relaxed tail retires
+while an older write is still live. Writes are held while a barrier is in the
+link stage, so ``bar_alloc`` and ``wt_alloc`` never pulse together. A device
+write is held while an older device read has not had its ``rt_alloc``, so the
+maintenance unit sees device allocations in acceptance order.
+
+Stamps carry an age bit, and the compare is exact unless about 1,024 bursts
+pass with no line operation (local errors only). Then a read may wait for a
+younger write.
+
+Commit
+~~~~~~
+
+The commit unit picks one write per cycle in this order:
+
+* held writes (those with a parked snoop), in hold order, from a queue of 8,
+* a device write whose turn has come,
+* the registered chain successor of the previous commit,
+* the registered pick of the full picker.
+
+The chain continues to the next non-relaxed write on the ID list (without
+ID-based ordering) or on the ID-and-tag list (with it) when the committing
+write has no predecessor there. The ID list is preferred if both qualify. The
+chain ignores barrier blocking, because a granted write is never blocked.
+``wt_retire`` pulses in the commit cycle itself and ``wt_bdone`` one cycle
+later. A device COMPLETION waits in a register and blocks commits for one
+cycle to take the retire port. A tracker returns to the free list only after
+its GRANT_ACK has left and its error reports have drained, while ``wt_busy``
+drops at retire.
+
+The write-back path reads the ownership buffer, byte mask and grant data RAMs
+in the commit cycle and merges by the mask in the next. Device writes have no
+grant, so their bytes outside the mask are sent as zero. Held write-backs go
+to their own queue, so they never wait behind a write-back that lacks an
+unreserved credit. A normal write-back raises ``m_wb_valid`` only in a cycle
+where ``m_wb_ready`` is high, because the port's ready depends on
+``m_wb_reserved`` alone. A release discards the grant's data, poison and
+error, and the line result and poison come from the grant in effect at
+commit.
+
+Measured in the unit testbench, the commit rate is 1.00 per cycle with grants
+returned youngest first at every build, for full lines, partial lines,
+non-coherent and no-snoop writes.
+
+Snoop engine
+~~~~~~~~~~~~
+
+The engine has no input FIFO. A snoop is compared in the cycle it arrives from
+the fabric port and decided in the next. ``snp_hold``, ``snp_release`` and
+``snp_mark`` are combinational from the registered hits and the current
+``wt_*`` and ``rt_watched`` vectors, so ``snp_hold`` depends on ``wt_commit``
+of the same cycle. A commit in the decision cycle gives no hold pulse, and the
+snoop is answered SNOOP_INVALID with ``snp_retire_held`` low. An undefined
+opcode is answered SNOOP_INVALID and touches no tracker. A held snoop waits in
+one of ``SNOOP_DEPTH`` parking slots. An answer enters the response queue in
+its decision or commit cycle and is offered on ``m_snprsp`` in the next. With
+8 held snoops back to back the worst answer took 5 cycles at the top-level
+ports in the unit testbench.
+
+Fabric port
+~~~~~~~~~~~
+
+Readies to the units use ``m_fab_link_ack`` directly, and ``link_up`` (STATUS)
+is registered one cycle late. Credit counters clear when the link drops. The
+snoop credit rule is built with three counters:
+
+* ``owed``, ``SNOOP_DEPTH`` at reset, plus one per ``snp_retire``, minus one
+  per credit given, plus what the home held when the link dropped,
+* ``bal``, held retires minus reserved write-backs sent,
+* D and R, the data-out and response-out credits in hand.
+
+One credit is given, and pulsed in the next cycle, when the link is up,
+``owed > 0``, ``owed > bal``, ``D + owed - bal > SNOOP_DEPTH`` and
+``R + owed > SNOOP_DEPTH``. This is the rule of the interface specification,
+section Credits.
+
+Protocol errors on inbound messages are found in the inbound stage. Several
+protocol errors in one cycle give one ``err_valid`` pulse. Two answers to one
+transaction in one cycle keep the data message and report the response. A rough synthesis (Yosys and ABC, OpenSTA, ASAP7 slow corner, full
+build, no wire load) gave 1.61 ns on the worst path against 2.22 ns.
+
+Device order, barriers and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The device queue has ``WRITE_TRACKERS + READ_TRACKERS`` entries. A device
+write and read allocated in one cycle are queued write first. ``dev_go`` is
+registered, and the next device access gets it in the cycle after the
+previous one completes. A device read therefore reaches its turn in cycle 3
+at the earliest and is outside the 4-cycle idle read latency.
+
+The barrier table holds ``IOCB_BARRIERS`` (4) barriers, and the ordering table
+holds a fifth barrier in its link stage while four wait for ``bar_bdone``. A
+write keeps the set of barriers that were incomplete at its allocation.
+``bar_bdone`` comes at least 2 cycles after the last write of the barrier's
+set leaves ``wt_busy``, at most one per cycle, lowest entry first.
+
+The error unit has two stages. Status, log and counts change two cycles after
+an event, and ``irq`` follows INT_STATUS by one cycle. It counts every event,
+up to 4 of one type in one cycle. The front end reports at most one error per
+cycle, AW first, so an AR error waits one cycle. A second error of one type on
+one write tracker before the first report drains is counted once. The timeout
+tick prescaler runs freely from reset, and its period compare is registered
+one cycle ahead of the 256-cycle wrap.
+
+The APB slave has ``s_apb_pready`` low in reset and high from the first cycle
+after it. ``s_apb_prdata`` and ``s_apb_pslverr`` are registered from the
+address held in the setup phase. ``int_clear`` and ``log_clear`` pulse in the
+access phase, and register writes take effect in the next cycle.
+
+RAMs
+----
+
+Every RAM goes through ``iocb_ram_1r1w``. Read data is valid only in the cycle
+after ``rd_en``, a read and write of one row in one cycle return the old data,
+and a mask bit of 1 writes. For synthesis, an array of 4,096 bits or less
+stays in flops. A larger one is tiled from ``fakeregfile_64x64`` when it is at
+most 64 rows deep, otherwise from ``fakeregfile_128x64``, with banks chosen by
+the upper address bits and a registered bank select. The macros register
+their read data, so only the bank select mux follows them.
+
+==================  ==========================  ========  =========  ===========
+RAM                 Width x depth               small     mid        full
+==================  ==========================  ========  =========  ===========
+ownership buffer    512 x ``WRITE_TRACKERS``    flops     8 x 64x64  8 x 128x64
+byte masks          64 x ``WRITE_TRACKERS``     flops     flops      1 x 128x64
+grant data          512 x ``WRITE_TRACKERS``    flops     8 x 64x64  8 x 128x64
+read request masks  64 x ``READ_TRACKERS``      flops     flops      2 x 128x64
+read data           ``DATA_WIDTH`` x            8 banks,  4 banks,   1 bank,
+                    ``READ_TRACKERS``, one      flops     flops      16 x 128x64
+                    bank per AXI beat of a
+                    line
+R burst fields      (``ID_WIDTH`` + 27) x       flops     flops      2 x 128x64
+                    ``READ_TRACKERS``
+==================  ==========================  ========  =========  ===========
+
+The full build uses 37 macros and the mid build 16. Tracker addresses, IDs
+and tags are flops because they are compared every cycle.
+
+Queues
+------
+
+===========================  ===========================  ===================
+Queue                        Unit                         Depth
+===========================  ===========================  ===================
+AW and AR burst queues       front end                    2 each, plus the
+                                                          active burst
+W skid buffer                front end                    2
+W route FIFO                 front end                    8 lines
+B and R skid buffers         front end                    2 each
+write-back queues            write tracker                3 normal, 3 held
+held commits                 write tracker                8
+GRANT_ACK                    write tracker                one register,
+                                                          round robin
+parking slots                snoop engine                 ``SNOOP_DEPTH``
+response queue               snoop engine                 ``SNOOP_DEPTH``,
+                                                          rounded up to a
+                                                          power of two
+retry lists                  fabric port                  linked through the
+                                                          trackers, one per
+                                                          home and class
+device queue                 maintenance                  ``WRITE_TRACKERS +
+                                                          READ_TRACKERS``
+barrier table                maintenance                  4
+B burst table                reorder                      ``WRITE_TRACKERS``
+R burst table                reorder                      ``READ_TRACKERS``
+R start FIFO                 reorder                      4
+R output FIFO                reorder                      3
+===========================  ===========================  ===================
+
+A skid buffer or FIFO has a registered ``s_ready``, low in reset and in the
+first cycle after it.
+
+Timing at 450 MHz
+-----------------
+
+The cycle is 2.22 ns. We keep each stage to about one compare tree, and
+pickers wider than 32 requests are built in two levels of 16. The paths we
+watch are these:
+
+* the snoop CAM over 128 write and 256 read tracker lines, compared in stage
+  one and qualified in stage two,
+* the allocation compare over the live trackers with the link-stage bypass,
+* commit selection (held queue, device turn, chain successor, registered
+  pick) into ``wt_commit`` and the snoop engine's same-cycle hold check,
+* the write-back merge after a macro read,
+* the ownership request and read request pickers over 128 and 256 trackers,
+* the R start pick over 256 trackers and the R beat address step,
+* the snoop credit compare in the fabric port.
+
+Only the fabric port has been synthesized and timed so far (see its section
+above). The full design has not been through ``make synth``.
 
 Unit interfaces
 ---------------
@@ -45,6 +333,14 @@ Signals named ``*_flat`` carry one field per tracker, tracker ``i`` in bits
 ``[i*W +: W]``. Event signals without a ready are single-cycle pulses that the
 receiver must always take.
 
+Address map
+~~~~~~~~~~~
+
+The front end presents the start address of each queue head on
+``aw_map_addr`` and ``ar_map_addr`` and gets the region type back in the same
+cycle. The map compares page numbers only, and a region with base above
+limit matches nothing.
+
 Front end to ordering table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -52,29 +348,29 @@ The front end splits each burst into line operations, one per cycle and
 channel, in burst address order (wrap order for WRAP). A line operation
 carries the request's ID, tag, relaxed and ID-based ordering bits, poison,
 no-snoop, opcode, region type, line address, acceptance stamp and the index of
-its burst record in the reorder unit. A barrier is one write line operation
-with the barrier opcode. Local errors (unmapped, FIXED burst, unsupported
-opcode) produce no line operation, only a burst record with zero lines.
+its burst record in the reorder unit. A read line operation also carries
+``rline_mask``, the bytes of its run of beats. A barrier is one write line
+operation with the barrier opcode. Local errors (unmapped, refused) produce no
+line operation, only a burst record with zero lines on ``bburst`` or
+``rburst``.
 
-``wline_ready`` is high only while a write tracker is free (or the operation is
-a barrier), and ``wline_index`` gives the allocated write tracker in the
+``wline_ready`` is high only while a write tracker is free (or the operation
+is a barrier), and ``wline_index`` gives the allocated write tracker in the
 transfer cycle. The front end then routes the line's W beats to that row.
-``rline_ready`` is high only while a read tracker is free.
+``rline_ready`` equals ``rt_free_valid``.
 
 Acceptance stamps count accepted bursts on AW and AR together. An AW and an AR
-accepted in the same cycle take the AW first. The front end holds a read line
-back while an earlier-accepted write burst of its ID still has lines to hand
-over. The ordering table links a read line only behind writes whose stamp is
-older than the read's, so a write accepted after the AR never delays it.
+accepted in the same cycle take the AW first. The ordering table links a read
+line only behind writes whose stamp is older than the read's.
 
 Ownership buffer fill
 ~~~~~~~~~~~~~~~~~~~~~
 
 W beats write the ownership buffer row of their line through a full-line port
-(``obuf_write_data`` with a 512-bit bit mask built from the strobes). When the
-last beat of a line is written the front end pulses ``line_done`` with the
-line's final 64-bit byte mask. A line of a burst whose strobes are all zero
-still completes with an empty mask.
+(``obuf_write_data`` with a 512-bit bit mask built from the strobes). In the
+cycle of the line's last row write the front end pulses ``line_done`` with the
+line's final 64-bit byte mask. Beats are counted from AWLEN and WLAST is
+ignored. A line whose strobes are all zero still completes with an empty mask.
 
 Allocation
 ~~~~~~~~~~
@@ -85,28 +381,31 @@ pulsing ``*_alloc_valid`` with the same index and the tracker's fields. A
 tracker freed in cycle ``t`` may be offered again no earlier than cycle
 ``t + 2``, so a compare in flight never sees it reused. The allocation pulses
 also go to the reorder unit (read trackers, for the line order of each burst)
-and to the maintenance unit (device accesses and barriers).
+and to the maintenance unit (device accesses), and ``bar_alloc`` carries a
+barrier's burst index to the maintenance unit.
 
 Ordering state
 ~~~~~~~~~~~~~~
 
 The ordering table drives registered vectors, one bit per tracker.
 
-* ``wt_may_request``: no older live write or atomic to the same line and no
-  unfinished barrier ahead. A write asks for ownership only with this bit set.
+* ``wt_may_request``: no older live write to the same line and no unfinished
+  barrier ahead. A write asks for ownership only with this bit set.
 * ``wt_may_commit``: the write is the oldest uncommitted write on the list it
   waits on (ID list without ID-based ordering, ID-and-tag list with it), or it
-  is relaxed, and no barrier blocks it.
+  is relaxed, and no barrier blocks it (``wt_barrier_blocked`` from the
+  maintenance unit).
 * ``wt_chain_valid[i]`` and ``wt_chain_index_flat[i]``: the write that may
-  commit in the cycle after write ``i`` commits, without arbitration. It is set
-  only where ``i`` is the oldest uncommitted write on the list on which that
-  successor waits.
+  commit in the cycle after write ``i`` commits, without arbitration.
 * ``rt_may_issue``: every older same-line write has committed.
 * ``rt_order_point``: every older write that the read must not pass has
   committed, or the read is relaxed.
 
-``wt_retire`` is the one retire port. A commit or a device completion unlinks
-exactly one write per cycle.
+``rt_may_issue`` and ``rt_order_point`` are correct in the ``rt_alloc`` cycle,
+and a write retired in that cycle shows one cycle later. ``wt_retire`` is the
+one retire port. A commit or a device completion unlinks exactly one write
+per cycle. ``wt_id_flat``, ``wt_tag_flat``, ``rt_id_flat`` and
+``rt_tag_flat`` give the error unit the ID and tag of every tracker.
 
 Write tracker and fabric port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -120,39 +419,54 @@ credit grants on ``wregrant`` (the request may now be sent again with
 ``allow_retry`` low) and grant data on ``wdat``.
 
 ``wt_commit`` pulses in the cycle a write leaves the granted state for the
-write-back path. From then on no release can reach it. ``wt_holdable`` and
+write-back path, with the line on ``wt_commit_line`` for the read tracker's
+own-commit compare. From then on no release can reach it. ``wt_holdable`` and
 ``wt_releasable`` are the snoop engine's view of granted writes: holdable
-means the write may commit now under every rule (including the chain
-successor about to commit), releasable means granted and not holdable. A write
-is never both.
+means the write may commit now under every rule (including the registered
+chain successor and a parked write), releasable means granted and not
+holdable. A write is never both. ``wt_bdone`` carries the burst index and line
+result to the reorder unit.
 
 Snoop engine
 ~~~~~~~~~~~~
 
-Stage one compares the snoop line with every write and read tracker line.
-Stage two qualifies with ``wt_holdable``, ``wt_releasable`` and ``rt_watched``
-and decides. ``snp_release`` and ``snp_hold`` name one write tracker each. A
-hold parks the snoop until ``wt_commit`` of that tracker, and a commit in the
-same cycle as the hold decision answers the snoop at once. ``snp_mark`` marks
-watched reads for replay. ``snp_retire`` pulses once per snoop whose response
-has been sent, with ``snp_retire_held`` set when it was held, so the fabric
-port can return the snoop credit under the reservation rule.
+Stage one compares the snoop line with ``wt_line_flat`` and ``rt_line_flat``.
+Stage two qualifies with ``wt_busy``, ``wt_holdable``, ``wt_releasable`` and
+``rt_watched`` and decides. ``snp_release`` and ``snp_hold`` name one write
+tracker each. A hold parks the snoop until ``wt_commit`` of that tracker.
+``snp_mark`` marks watched reads for replay. ``snp_retire`` pulses once per
+snoop response handed to the fabric port, with ``snp_retire_held`` set when
+it was held, for the snoop credit rule.
 
 Read tracker and reorder unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The read tracker sends snapshot reads on ``rreq`` and takes read data on
-``rdat``. ``rt_ready`` is set when a line's final data is in the read data RAM,
-its ordering point has passed and no replay is pending. ``rt_resp_flat`` and
-``rt_poison`` qualify it. The reorder unit reads one AXI beat per cycle through
-``rdata_read`` (one-cycle latency) and frees the tracker with ``rt_release``
-after the line's last beat has been sent.
+The read tracker sends snapshot reads on ``rreq`` and takes answers on
+``rrsp``, ``rregrant`` and ``rdat``. An allocation that may issue goes
+straight to the request register. The own-commit compare runs one cycle after
+``wt_commit``. ``rt_ready`` is set when a line's final data is in the read
+data RAM, its ordering point has passed and no replay is pending.
+``rt_resp_flat`` and ``rt_poison`` qualify it. The reorder unit reads one AXI
+beat per cycle through ``rdata_read`` (one-cycle latency) and frees the
+tracker with ``rt_release`` once the line's last beat has been read. Clean,
+invalidate and timed-out lines read as zero. B and R leave the reorder unit on
+``b`` and ``r`` into the front end's skid buffers.
 
 Device order and barriers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Device accesses are released one at a time. ``dev_go`` names the device
 tracker (write or read) that may issue once its ordering point has passed. A
-device write completes at its completion response, a device read when its
-data arrives. Barriers block later writes through ``wt_barrier_blocked`` and
-finish with ``bar_bdone``.
+device write completes at its completion response (``wt_retire``), a device
+read when its data arrives (``rt_device_done``). Barriers block later writes
+through ``wt_barrier_blocked`` and finish with ``bar_bdone``.
+
+Errors and registers
+~~~~~~~~~~~~~~~~~~~~
+
+The front end, write tracker, read tracker and fabric port each report at most
+one error per cycle on their ``err_*`` port, the trackers by index and the
+front end and fabric port by address. The register file drives the ``cfg_*``
+configuration, ``int_mask``, ``int_clear`` and ``log_clear``, and reads back
+``int_status``, the ``log_*`` fields, ``err_counts`` and ``link_up``. The
+error unit drives ``timeout_tick`` to both trackers.

@@ -5,7 +5,7 @@ The architecture was reviewed against the requirements before design work
 started, and the plan was reviewed again after the first fixes. Each case
 below is a concrete run through the plan that broke it. The architecture and
 the interface specification carry the fixes. A case whose test does not exist
-yet says so.
+yet says so. Tests are named as in ``dv/tests.list``.
 
 Architecture review
 -------------------
@@ -28,7 +28,10 @@ Architecture review
      - Order is order of acceptance. A read is not allocated while an
        earlier write burst of its ID still has lines to allocate, and device
        accesses are stamped at acceptance.
-     - test not written yet
+     - order_table_directed_small and order_table_directed_mid
+       (stamps and device order cases), top_partial_after_full_small
+       (reads behind one-line writes of their ID). For the 64-line burst
+       itself, test not written yet.
    * - R2
      - W1 (full, line L) is retried, and W2 (partial, line L, same stream) is
        granted. The home holds W1's re-request until L is written back, W2
@@ -38,14 +41,15 @@ Architecture review
      - A write asks for ownership only when nothing but its own stream's
        order can stop its commit. Hold means the write may commit now under
        every rule.
-     - test not written yet
+     - wt_same_line_retry_small, order_table_directed_small and
+       order_table_directed_mid (same-line and barrier cases)
    * - R3
      - An unpoisoned 8-byte write is merged into a poisoned line from
        OWN_DATA, and the write-back goes out clean.
      - high
      - The write-back is poisoned if the burst or the grant data was
        poisoned or the grant carried an error, and B and the log report it.
-     - test not written yet
+     - wt_poison_small, top_errors_fabric_small
    * - R4
      - Write N times out and completes with SLVERR, write N+1 commits, and
        the late grant is returned empty. An observer sees N+1 with stale
@@ -54,7 +58,8 @@ Architecture review
      - A write timeout only logs and raises the interrupt. The write keeps
        waiting and commits in order. A read timeout completes with SLVERR
        and drops the late data.
-     - test not written yet
+     - wt_timeout_small for the write timeout. For the read timeout,
+       test not written yet.
    * - R5
      - On ID 5 an IDO write with tag U is outstanding when an IDO write with
        tag T commits. A non-IDO read with tag U follows the tag list from T
@@ -63,7 +68,8 @@ Architecture review
      - high
      - Every write is on its ID list and its ID-and-tag list. Requests
        without IDO wait on the first, requests with IDO on the second.
-     - test not written yet
+     - order_table_directed_small and order_table_directed_mid (IDO
+       streams case)
    * - R6
      - A new line finds tracker 5 as its stream's tail in the cycle tracker
        5 commits and is freed. The next line gets tracker 5 and links behind
@@ -72,7 +78,8 @@ Architecture review
      - A tracker freed during the allocation compare is masked from the hits
        and kept off the free list until the compare ends. The previous
        cycle's allocation is compared on a bypass.
-     - test not written yet
+     - order_table_directed_small and order_table_directed_mid (freed
+       during compare case)
    * - R7
      - Read R (ID 1, line X) is watched behind write A (ID 1, line Y). Write
        W (ID 2, line X) commits without a snoop to the bridge. An observer
@@ -82,7 +89,9 @@ Architecture review
      - The bridge's own commit to a line marks watched reads of it before
        their ordering point. A snoop-invalidate marks whatever the write
        outcome.
-     - test not written yet
+     - snoop_engine_directed_small, _mid and _full (marks for every
+       outcome). For the mark by the bridge's own commit, test not
+       written yet.
    * - R8
      - Grants for 100 lines of one stream return in reverse order while the
        granted head of another stream is snooped. The held snoop waits about
@@ -91,7 +100,9 @@ Architecture review
      - A write with a parked snoop commits ahead of all others on a
        reserved data credit, ownership buffer rows are one line wide, and
        the snoop queue is at most 8 deep.
-     - test not written yet
+     - wt_held_first_small, wt_held_first_mid,
+       snoop_engine_directed_small, _mid and _full (full queue of held
+       snoops)
    * - R9
      - A 128-way pick, successor lookup and eligibility update need about
        2.6 ns against a 2.22 ns cycle. Split over two cycles, one stream
@@ -100,7 +111,8 @@ Architecture review
      - The committing write's successor is registered and commits in the
        next cycle if granted, without arbitration. The full picker only
        starts chains.
-     - test not written yet
+     - wt_reverse_grants_small, _mid and _full (commit rate),
+       top_write_bandwidth_mid, top_write_bandwidth_full
    * - R10
      - A device write completion and a relaxed commit on one ID unlink in
        one cycle. A read pointing at the second steps once onto the freed
@@ -108,21 +120,23 @@ Architecture review
      - high
      - One write is unlinked per cycle across the block. Device completions
        queue for the shared retire port.
-     - test not written yet
+     - order_table_directed_small and order_table_directed_mid (retire
+       steps case), wt_attributes_small and wt_random_small_1 to _3
+       (device completions among commits)
    * - R11
      - An ordered no-snoop write after a completion-based write waits a full
        round trip, about 1% of the bus.
      - medium
      - No-snoop and non-coherent writes take the ownership path with an
        attribute. Only device writes commit on completion.
-     - test not written yet
+     - wt_attributes_small
    * - R12
      - W rows and grant data merges share one write port. One-beat partial
        writes need 1.8 writes per cycle, capping the stream at 50% to 71%.
      - medium
      - Grant data goes to its own RAM and is merged by the byte mask on the
        write-back read path.
-     - test not written yet
+     - wt_partial_rate_small, wt_partial_rate_mid
 
 Plan review
 -----------
@@ -144,14 +158,15 @@ Plan review
      - The chain continues to a successor only if the committing write was
        the oldest uncommitted write on the successor's list. Otherwise the
        successor goes to the full picker.
-     - test not written yet
+     - wt_chain_relaxed_small, order_table_directed_small and
+       order_table_directed_mid (chain rule case)
    * - S2
      - An atomic takes the last read tracker while a read burst has sent
        some lines and waits for a tracker for the rest. The burst's R never
        completes.
      - high
      - Atomics take read trackers only between AR bursts.
-     - test not written yet
+     - not built yet (atomics)
    * - S3
      - A store-and-forward DMA reads 16 lines on ID 0 and then issues the
        destination AW on ID 0, sending W only after the read completes.
@@ -160,14 +175,17 @@ Plan review
      - high
      - Accepts are stamped, and a read line links only to writes accepted
        before its AR.
-     - test not written yet
+     - order_table_directed_small and order_table_directed_mid (stamps
+       case), order_table_wrap_small, order_table_wrap_mid. For a
+       store-and-forward master at the top level, test not written yet.
    * - S4
      - A snoop-share releases a granted write of line X. The home drops the
        bridge from the sharers, so a later write to X by a core sends no
        snoop, and a watched read of X returns stale data.
      - high
      - Every release marks every watched read of the line for replay.
-     - test not written yet
+     - snoop_engine_directed_small, _mid and _full (a release by
+       SNP_SHARE marks the watched read)
    * - S5
      - A core holds X dirty, and the bridge takes X with own-without-data.
        If the home dropped the dirty copy, a release leaves memory stale.
@@ -182,7 +200,8 @@ Plan review
      - high
      - ``SNOOP_DEPTH`` data credits are reserved, and a snoop credit is
        returned only once the data credit its write-back used has come back.
-     - test not written yet
+     - wt_reserved_bypass_small, top_snoop_next_write_small (the home
+       model checks the snoop credit rule and the answer bound)
 
 Protocol model findings
 -----------------------

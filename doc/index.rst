@@ -7,3 +7,4 @@ Friarbird-IOCB
    interface
    architecture
    design_review
+   test_plan

@@ -245,9 +245,11 @@ Accepted bursts
 
 INCR bursts of any length and alignment within a 4 KB page, WRAP bursts of
 2, 4, 8 or 16 beats, and narrow beats are supported. The start address of a
-WRAP burst must be aligned to its size, as AXI requires, and the bridge does
-not check it. The address region is decoded once per burst from its start
-address at acceptance (see `Address map`_).
+WRAP burst must be aligned to its size, as AXI requires. The bridge does not
+check it and treats an unaligned start as aligned down to the size. The
+address region is decoded once per burst from its start address, when the
+burst reaches the head of its channel's two-entry queue, at or after
+acceptance (see `Address map`_).
 
 The following complete locally with SLVERR and send nothing to the fabric:
 
@@ -277,7 +279,12 @@ Writes
 ~~~~~~
 
 A write burst is split into line operations in address order (wrap order for
-WRAP). Each line takes a write tracker. W beats are accepted only for lines
+WRAP), one for each run of consecutive beats that falls in one line. Each line
+operation takes a write tracker. A WRAP burst whose wrap container is larger
+than a line and whose start is not line aligned visits its first line twice,
+at the start and at the end, and the two visits are separate line operations
+(two trackers, two ownership requests and two write-backs, or two reads).
+W beats are accepted only for lines
 that already hold a tracker, so ``s_axi_wready`` stays low until the AW has
 been accepted and the beat's line allocated. The strobes of all beats of a
 line are merged into a 64-bit byte mask.
@@ -299,7 +306,7 @@ full.
 
 A device line is sent as a single WB_FULL or WB_PARTIAL with ``comp`` 1 under
 the device order (see `Ordering`_) and completes when its COMPLETION arrives.
-Bytes outside the mask of a device write carry no meaning.
+Bytes outside the mask of a device write are sent as zero.
 
 B is sent once every line of the burst has committed (or completed), in AXI
 order per ID. Its response is the worst line result, DECERR over SLVERR over
@@ -344,6 +351,10 @@ completed, and then returns B OKAY in its place in per-ID order. No write,
 atomic or device write accepted after it asks for ownership, commits or is
 sent before the barrier completes. Barriers do not order reads, and they apply
 to all IDs and tags.
+
+At most four barriers (``IOCB_BARRIERS``) are outstanding. A fifth waits
+until one of them has completed, and the write line operations accepted after
+it wait with it.
 
 Far atomics
 ~~~~~~~~~~~
@@ -423,7 +434,8 @@ Link activation
 The home drives ``m_fab_link_ack`` from a register, and it may be high in a
 cycle only if ``m_fab_link_req`` was high in the cycle before. Once raised,
 it stays high as long as ``m_fab_link_req`` is high. The link is up in every
-cycle where both are high.
+cycle where both are high. STATUS bit 0 shows the link up one cycle after
+the link comes up.
 
 The bridge sends messages, takes inbound messages and counts or returns
 credits only while the link is up. The home must do the same. The link drops
@@ -438,7 +450,8 @@ Every channel and request lane is credited by its receiver. Every message
 sent uses one credit of its channel or lane. Each credit counter is 8 bits,
 starts at zero when the link comes up, and a credit can be used from the
 cycle after its pulse at the earliest. After link up each receiver gives its
-initial credits as pulses, at most one per cycle per channel.
+initial credits as pulses, at most one per cycle per channel. The bridge gives
+its own from the cycle after the link comes up.
 
 ==================================  ========  ================================
 Credits                             Given by  Initial count
@@ -455,6 +468,8 @@ data out, response out              home      at least ``SNOOP_DEPTH + 1``
 The home must not have more than 255 credits outstanding with the bridge
 on one channel. The bridge always accepts an inbound message for which it
 gave a credit, and returns that credit when the message's buffer entry frees.
+For the response-in and data-in channels that is two cycles after the message
+(message in cycle t, credit pulse in cycle t + 2).
 
 The bridge reserves ``SNOOP_DEPTH`` outbound data credits for write-backs of
 writes that hold a parked snoop, and ``SNOOP_DEPTH`` outbound response
@@ -462,14 +477,19 @@ credits for snoop responses. Any other outbound data message or GRANT_ACK is
 sent only while more than ``SNOOP_DEPTH`` credits of its channel are in hand.
 
 Snoop credits follow a reserve rule. Let N be the snoop credits given so
-far minus the snoop responses sent, and H the number of those N snoops whose
-held write-back has already left. The bridge gives a snoop credit, initial or
-returned, only if afterwards N is at most ``SNOOP_DEPTH`` and at most the
-response-out credits in hand, and N - H is at most the data-out credits in
-hand. So a snoop credit whose snoop was held comes back only after the data
-credit that its write-back used has returned, and every snoop that the home
-can send finds a reserved response credit and, if held, a reserved data
-credit.
+far minus the snoop responses sent, H the number of those N snoops whose
+held write-back has already left, and P the number of held snoops whose
+response has been sent but whose write-back has not. The bridge gives a snoop
+credit, initial or returned, only if afterwards all of these hold:
+
+* N is at most ``SNOOP_DEPTH`` and at most the response-out credits in hand,
+* N - H + P is at most ``SNOOP_DEPTH`` and at most the data-out credits in
+  hand.
+
+It gives at most one snoop credit per cycle. A snoop credit whose snoop was
+held therefore comes back only after its write-back has left and the data
+credit that it used has returned, and every snoop that the home can send
+finds a reserved response credit and, if held, a reserved data credit.
 
 Transaction IDs
 ~~~~~~~~~~~~~~~
@@ -507,8 +527,9 @@ Code  Opcode        Lane   Meaning and answer
 ====  ============  =====  ===================================================
 
 Any request sent with ``allow_retry`` high may instead be answered with
-RETRY. The request mask is the set of bytes that the burst touches in the
-line, for every read lane opcode. The home uses it only for READ_DEVICE.
+RETRY. The request mask is the set of bytes that the line operation's run of
+beats touches in the line, for every read lane opcode. The home uses it only
+for READ_DEVICE.
 
 ========  ===========  ===========================
 Attr bit  Name         Set when
@@ -656,8 +677,10 @@ again from zero.
 Snoops
 ------
 
-The bridge takes one snoop per cycle into a queue of ``SNOOP_DEPTH``. Each
-snoop is compared with every write and read tracker and decided in stage two.
+The bridge takes one snoop per cycle. Each snoop is compared with every write
+and read tracker and decided in stage two, without waiting behind earlier
+snoops. Responses of snoops that are not held leave in the order of their
+decisions, and a held snoop is answered after its write's commit.
 
 =======  ==============================  =====================================
 Outcome  Condition                       Action and response
@@ -679,8 +702,8 @@ The stage-two rule settles a grant, commit or allocation that meets a snoop in
 its decision cycle. Hold and release are exclusive. A write that may commit,
 or commits in that cycle, is never released, so the oldest granted write of a
 stream always commits. A write released in a cycle cannot commit in that
-cycle. A write with a parked snoop commits ahead of every other write, oldest
-first, on a reserved data credit.
+cycle. Writes with a parked snoop commit ahead of every other write, in the
+order their snoops were held, on reserved data credits.
 
 Reads of the line are marked for replay as follows:
 
@@ -812,13 +835,19 @@ an error code and poison arrive together, the error code sets RRESP and both
 are logged. AW poison alone gives OKAY. The R data of a line with an error
 code carries no meaning.
 
+A released write discards the data, poison and error code of its grant. The
+line result and the poison of its write-back come from the grant in effect at
+its commit, and an error code of a discarded grant is still logged.
+
 Timeouts
 ~~~~~~~~
 
 The error unit makes a timeout tick every ``TIMEOUT`` x 256 cycles. A value of
-0 stops the ticks. The tick phase runs freely from reset. A write to
-``TIMEOUT`` applies to the period in progress, and a period already past the
-new value ends at the next 256-cycle boundary. A tracker waits from the cycle
+0 stops the ticks. The tick phase runs freely from reset, so the first tick
+comes ``TIMEOUT`` x 256 cycles after reset. A write to ``TIMEOUT`` applies to
+the period in progress, and a period already past the new value ends at the
+next 256-cycle boundary. A write in the last cycle before a boundary takes
+effect one boundary later. A tracker waits from the cycle
 it sends a request that has an answer until that answer arrives. A RETRY does
 not end the wait, and the resend after the credit grant starts a new one. The
 tracker times out at the third tick after it started waiting, so between 2 and
@@ -839,13 +868,20 @@ Protocol errors
 The bridge logs PROTOCOL and drops the message, returning its credit, for:
 
 * an inbound opcode not defined for its channel,
+* a response or data message whose transaction ID has the read bit set for a
+  write answer (GRANT, GRANT_DATA) or clear for READ_DATA, or names a tracker
+  index at or above the build's tracker count,
 * a response or data message whose transaction ID names a tracker that is
-  not waiting for that message,
+  not waiting for that message (for example GRANT to an OWN_DATA request),
 * a RETRY of a request sent with ``allow_retry`` low,
+* the response of a transaction that gets a data message in the same cycle
+  (the data message is taken),
 * a credit pulse that would take a counter past 255.
 
-A snoop with an undefined opcode is logged and answered SNOOP_INVALID with no
-other effect. A tracker whose answer was dropped waits and times out.
+A dropped GRANT_DATA writes nothing. A snoop with an undefined opcode is
+logged and answered SNOOP_INVALID with no other effect. A snoop that arrives
+while the home holds no snoop credit is logged and dropped without an answer.
+A tracker whose answer was dropped waits and times out.
 
 Reset
 -----
@@ -861,9 +897,11 @@ request. While ``rst_n`` is low:
 * ``irq`` is low.
 
 The first cycle after reset is the cycle that follows the first rising edge
-at which ``rst_n`` is high. From that cycle ``m_fab_link_req`` is high, AW, AR
-and APB can complete transfers, and AXI requests are held until the link is
-up and credits arrive. The link cannot be up in that cycle, by H1.
+at which ``rst_n`` is high. From that cycle ``m_fab_link_req`` is high and
+APB can complete transfers. The AXI readies are registered and rise one cycle
+later, so a request that is valid in the first cycle after reset completes in
+the second. AXI requests are then held until the link is up and credits
+arrive. The link cannot be up in the first cycle, by H1.
 
 A reset abandons every accepted AXI transaction without B or R, so the AXI
 master must be reset with the bridge or forget its outstanding transactions.
@@ -875,7 +913,8 @@ Registers
 ---------
 
 Registers are 32 bits wide. Unused bits read as zero and ignore writes.
-Writes to read-only registers are ignored. A transfer to an offset outside the
+A write to a read-only register completes without ``s_apb_pslverr`` and is
+ignored. A transfer to an offset outside the
 map gets ``s_apb_pslverr`` and reads zero.
 
 ===========  =============  ======  ==============  ==========================
@@ -976,8 +1015,15 @@ Bits  Field
 ERR_COUNT registers hold 16-bit counts that saturate at 0xFFFF and are
 cleared only by reset. Several errors in one cycle are all counted and all
 set their INT_STATUS bits. The log takes the first of them in the order
-front end, write tracker, read tracker, fabric port. A new error in the cycle
-of a clear of INT_STATUS or of the log wins.
+front end, write tracker, read tracker, fabric port. The front end reports
+at most one error per cycle, so when AW and AR both find a local error in one
+cycle the AW error is reported first and the AR error one cycle later.
+
+INT_STATUS, the log and the counters change two cycles after an error
+reaches the error unit, and ``irq`` follows INT_STATUS by one cycle. An error
+that reaches the unit in the cycle of a clear of INT_STATUS or of the log (the
+access phase), or in the cycle before, wins. It stays logged and keeps its
+INT_STATUS bit.
 
 Each region has four words, starting at 0x100 + 16n.
 
@@ -1067,7 +1113,7 @@ A barrier and writes of other   Every write accepted before the barrier
 IDs                             commits first, and every write after it
                                 waits.
 Data out channel                Write-backs holding a parked snoop go first,
-                                oldest first. Other write-backs, device
+                                in hold order. Other write-backs, device
                                 writes and atomics follow the ordering rules
                                 and are otherwise in free order.
 Response out channel            Snoop responses go before GRANT_ACK.
@@ -1106,8 +1152,10 @@ Read bandwidth     Reads use at least 90% of the R bus at a 180-cycle memory
                    latency, with 256 read trackers and 8 IDs, at the full
                    build.
 Idle read latency  With the bridge idle, the link up and credits in hand, an
-                   AR handshake in cycle 0 gives ``m_fab_rreq_valid`` by cycle
-                   4.
+                   AR handshake in cycle 0 to a coherent or non-coherent
+                   region gives ``m_fab_rreq_valid`` by cycle 4. Device reads
+                   wait for their turn in the device order and are not
+                   covered.
 Mid build          All three hold at the mid build with 16 write and 32 read
                    trackers, at a 45-cycle ownership latency and a 90-cycle
                    memory latency.

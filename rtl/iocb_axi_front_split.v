@@ -549,7 +549,7 @@ module iocb_axi_front_split #(
       line_step_reg <= head_line_step;
       beat_wrap_reg <= head_beat_wrap;
       rtype_reg <= is_barrier ? IOCB_RTYPE_COHERENT : map_type;
-      resp_reg <= unmapped ? IOCB_RESP_DECERR : (shape_bad ? IOCB_RESP_SLVERR : IOCB_RESP_OKAY);
+      resp_reg <= shape_bad ? IOCB_RESP_SLVERR : (unmapped ? IOCB_RESP_DECERR : IOCB_RESP_OKAY);
     end
   end
 

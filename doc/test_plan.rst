@@ -1,0 +1,214 @@
+Verification plan
+=================
+
+We verify the bridge at two levels. Unit testbenches cover the three units
+whose rules are hardest to see from the ports: the ordering table, the write
+tracker and the snoop engine. One top-level testbench drives every build
+through the ports of ``iocb_top``, with expected values from a reference model
+written from the interface specification. Every test is a line of
+``dv/tests.list`` and runs under ``make test``.
+
+Environment
+-----------
+
+Every test binary is built by Verilator with assertions on, and with
+``--x-assign unique --x-initial unique``, so each seed starts from its own
+random initial state. A test passes when it exits with 0 and its last line
+starts with PASS. A crash, a missing PASS line or a run past 900 s is a
+failure. Seeds are fixed in the test list.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+* Ordering table (``dv/unit/order_table``). Stand-ins for the front end, the
+  trackers and the maintenance unit hand over lines, grant and retire writes
+  and free reads. The testbench keeps its own stream order and checks
+  ``wt_may_request``, ``wt_may_commit``, the chain successors,
+  ``rt_may_issue`` and ``rt_order_point`` every cycle. It runs directed cases,
+  random traffic with a reset in mid-traffic, a stamp wrap case and a barrier
+  case.
+* Write tracker (``dv/unit/write_tracker``). An ordering table stand-in keeps
+  stream order. A home stand-in grants, retries, sends credit grants, returns
+  grants in reverse order and injects grant errors, data poison and completion
+  errors. A snoop stand-in drives holds and releases as the snoop engine
+  would. The testbench checks requests, acknowledgements, write-back data and
+  poison, commit order, retire and ``wt_bdone``, and prints the commit rate.
+* Snoop engine (``dv/unit/snoop_engine``). Models of the write and read
+  trackers and a reference engine check every decision, mark and response,
+  and the answer bound, with and without response-channel stalls.
+* Common blocks and RAMs (``dv/unit/common``, ``dv/unit/ram``). The FIFO, skid
+  buffer, arbiter, picker and encoder run random traffic with backpressure,
+  and the behavioral and ASAP7 RAM models run the same checks.
+
+Top-level testbench
+~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/iocb_tb.sv`` instantiates ``iocb_top`` with the build's parameters and
+selects a test by ``+TEST`` and ``+SEED``. It contains:
+
+* the root port AXI master, with random valid and ready backpressure on every
+  channel, narrow, unaligned, WRAP and partial-strobe bursts, and W that may
+  lead its AW,
+* an APB driver for the region, CTRL and ID registers,
+* the home model, with fixed or random ownership and memory latency, RETRY and
+  CREDIT_GRANT, exact reverse-order grants, error and poison injection per
+  line, link activation, and checks of the bridge side of every credit and
+  home rule (snoop credit rule, reserved credits, snoop answer bound, write-back
+  form after OWN_NODATA and OWN_DATA, retry order),
+* two CPU caches that steal lines, so the bridge is snooped, and that act as
+  ordering observers,
+* the reference model, which gives the allowed versions of every read, the
+  expected data and poison of every write-back, the commit order per stream
+  and across barriers, and the final memory image, and which finds the
+  committed prefix of every line after a reset,
+* the scoreboard, which checks B and R order per ID, burst interleaving, RLAST,
+  RRESP and RUSER,
+* bound checkers (``dv/assert``), one per unit plus the AXI checker at the
+  top and the fabric checker on the link and credits,
+* a watchdog of 40,000 cycles at the full build and 100,000 otherwise.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Feature
+     - Tests
+     - What is checked
+   * - common blocks
+     - common_blocks, ram_behavioral, ram_asap7
+     - handshakes, order, RAM read timing and masks
+   * - basic path
+     - top_smoke_small, _mid, _full
+     - one full-line write and its read back
+   * - random traffic
+     - top_random_small, _mid, _full
+     - mixed bursts with relaxed, IDO, tags, no-snoop, 3% AW poison and 3%
+       barriers, against the model
+   * - shared lines
+     - top_random_shared_small
+     - reads racing writes of other IDs, any allowed version
+   * - local errors
+     - top_errors_local_small
+     - FIXED, bad WRAP length, 4 KB crossing, AxSIZE too large, bad opcodes,
+       unmapped
+   * - fabric errors and poison
+     - top_errors_fabric_small
+     - grant and read errors, read poison, AW poison, partial writes over
+       poisoned lines, both POISON_SLVERR settings
+   * - reset
+     - top_reset_small, _mid
+     - three resets in mid-traffic, AW, AR and APB in the first cycle after
+       each
+   * - snoops
+     - top_snoop_next_write_small
+     - releases of granted writes and the snoop rules
+   * - ordering table
+     - order_table_directed_*, order_table_random_*, order_table_reset_small,
+       order_table_wrap_*, order_table_barrier_*
+     - directed cases, random with reset, stamp wrap, barrier limits
+   * - write tracker
+     - wt_smoke_small, wt_random_*
+     - merge, poison, commit order and retire under random grants, retries,
+       errors and snoops
+   * - write tracker cases
+     - wt_reverse_grants_*, wt_partial_rate_*, wt_attributes_small,
+       wt_same_line_retry_small, wt_poison_small, wt_timeout_small,
+       wt_held_first_*, wt_decision_cycle_*, wt_chain_relaxed_small,
+       wt_reserved_bypass_small, wt_protocol_small
+     - commit rate, attributes, review cases, protocol errors
+   * - snoop engine
+     - snoop_engine_directed_*, snoop_engine_random_*,
+       snoop_engine_random_stall_*
+     - hold, release, miss, marks, commit in the decision cycle, parking,
+       response stalls, reset with parked snoops
+
+Corner cases of the requirements
+--------------------------------
+
+=====================================  =========================================
+Case                                   Tests
+=====================================  =========================================
+A snoop hits the line granted to       top_snoop_next_write_small, which fails
+write N+1 while write N waits          if no granted write was released
+Grants return in exact reverse order   top_reverse_grants_full,
+for 128 lines                          wt_reverse_grants_full
+A partial write follows a full write   top_partial_after_full_small,
+to the same line in one stream         wt_same_line_retry_small
+A retry lands on the oldest write      top_retry_oldest_small, where the home
+                                       retries the oldest waiting write
+Poisoned read data arrives while the   top_poison_mid_burst_small, with R held
+same ID is mid-burst                   back so the ID is mid-burst
+=====================================  =========================================
+
+Cases of the plan review
+------------------------
+
+====  ====================================================================
+Case  Tests
+====  ====================================================================
+S1    wt_chain_relaxed_small, order_table_directed_small and _mid
+S2    not built yet (atomics)
+S3    order_table_directed_small and _mid, order_table_wrap_small and
+      _mid. For a store-and-forward master at the top level, test not
+      written yet.
+S4    snoop_engine_directed_small, _mid and _full
+S5    test not written yet
+S6    wt_reserved_bypass_small, top_snoop_next_write_small
+====  ====================================================================
+
+Targets
+-------
+
+The target tests print a ``MEASURED`` line and fail below the target. The
+snoop answer bound is checked by the home model on every snoop of every
+top-level test.
+
+======================  ==================================================
+Target                  Tests
+======================  ==================================================
+write bandwidth         top_write_bandwidth_full, top_write_bandwidth_mid
+                        (16 bursts of 64 lines on one ID)
+read bandwidth          top_read_bandwidth_full, top_read_bandwidth_mid
+                        (64 bursts of 16 lines over 8 IDs)
+idle read latency       top_read_latency_full, top_read_latency_mid (worst
+                        of 8 single-line reads)
+snoop answer            every top-level test with snoops
+======================  ==================================================
+
+Cover points to collect
+-----------------------
+
+* snoop outcome by opcode, and a commit in the decision cycle,
+* held snoops outstanding, up to ``SNOOP_DEPTH``,
+* a release followed by a new request and a new grant,
+* replay marks by source (snoop, release, own commit) and replays sent,
+* RETRY on each lane, a CREDIT_GRANT ahead of its RETRY, a retried oldest
+  write,
+* a WRAP burst that visits its first line twice, a narrow beat, an INCR burst
+  ending at a 4 KB boundary,
+* commits by held queue, chain successor and full pick,
+* a full write-back queue, a write-back on a reserved credit,
+* four barriers outstanding with a fifth waiting,
+* device reads and writes interleaved across AR and AW,
+* every error type, and an error in the clear window,
+* every tracker kind timing out,
+* all write or all read trackers in use, full B and R burst tables,
+* a reset in each tracker state.
+
+Not covered yet
+---------------
+
+* Far atomics are not built, so S2 and every atomic case wait for them.
+* No top-level test uses a device region, CLEAN or INVALIDATE, more than one
+  home, a read timeout, a write timeout or a link drop.
+* No test reads the error log, the counters, INT_STATUS or ``irq``.
+* The read tracker and the reorder unit have no testbench of their own, and
+  replay on the bridge's own commit (R7) has no test.
+* The observer test (``+TEST=observers``) exists in the top-level testbench
+  but is not in the test list.
+* The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
+  write tracker, the snoop engine and the common blocks.
+* Coverage collection, the formal proofs and ``make synth`` are not set up.
