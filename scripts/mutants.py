@@ -12,7 +12,8 @@ HEADER = (
     "# Deliberate one-line faults, planted only in copies of the RTL to check\n"
     "# that the tests catch them. Rows are drawn by scripts/mutants.py draw and\n"
     "# only ever added. Columns: id, unit, kind, file, line, test, old text, new\n"
-    "# text (tab separated, text with leading spaces kept).\n"
+    "# text (tab separated, text with leading spaces kept) and an optional note.\n"
+    "# A row noted as equivalent was proved so with eqy and is not run.\n"
 )
 OPERATORS = [
     (r" == ", " != "),
@@ -110,7 +111,13 @@ def draw(unit, count, test, files):
 def run(ids):
     rows = [row for row in read_table() if not ids or row[0] in ids]
     killed = survived = broken = 0
-    for ident, unit, kind, path, number, test, old, new in rows:
+    equivalent = 0
+    for row in rows:
+        ident, unit, kind, path, number, test, old, new = row[:8]
+        if len(row) > 8 and row[8].startswith("equivalent"):
+            print("EQUIV    %s %s %s:%s (%s)" % (ident, unit, path, number, row[8]))
+            equivalent += 1
+            continue
         copy = "build/mutants/" + ident
         shutil.rmtree(copy, ignore_errors=True)
         os.makedirs(copy)
@@ -150,7 +157,7 @@ def run(ids):
         print("%-8s %s %s %s:%s by %s" % (status, ident, unit, path, number, test))
         if status == "KILLED":
             shutil.rmtree(copy, ignore_errors=True)
-    print("%d killed, %d survived, %d not run" % (killed, survived, broken))
+    print("%d killed, %d survived, %d equivalent, %d not run" % (killed, survived, equivalent, broken))
     return 1 if survived or broken else 0
 
 

@@ -183,6 +183,7 @@ module tb_order_table #(
   int grant_latency_max;
   int long_grant_percent;
   int read_free_delay_max;
+  int busy_delay;  // cycles from a write allocation to its wt_busy bit
   int relaxed_percent;
   int ido_percent;
   int barrier_percent;
@@ -268,6 +269,7 @@ module tb_order_table #(
     burst.rtype = IOCB_RTYPE_COHERENT;
     burst.opcode = IOCB_AXOP_NORMAL;
     burst.handed = 0;
+    burst.handed_cycle = -1;
     burst.hold = 1'b0;
     burst.grant_latency = 2;
     burst.buffer_index = burst.name % (write ? B_BURSTS : R_BURSTS);
@@ -460,6 +462,29 @@ module tb_order_table #(
     end
   endtask
 
+  // A waiting barrier may be allocated once every write handed over before it
+  // shows on wt_busy, and must be allocated by the cycle after that.
+  function automatic bit earlier_on_busy(longint since);
+    foreach (barriers_waiting[0].earlier[position]) begin
+      if (barriers_waiting[0].earlier[position].live &&
+          barriers_waiting[0].earlier[position].busy_cycle > since) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  task automatic check_barrier_alloc();
+    bit room;
+    room = barriers_waiting.size() > 0 && barriers_outstanding < IOCB_BARRIERS;
+    if (bar_alloc_valid !== 1'b0) begin
+      expect_true(bar_alloc_valid === 1'b1 && room && earlier_on_busy(cycle),
+                  "barrier allocated before it may be");
+    end else begin
+      expect_true(!(room && earlier_on_busy(cycle - 1)), "barrier allocation missing");
+    end
+  endtask
+
   function automatic void check_device_order(longint stamp);
     expect_true(stamp >= device_stamp, "device allocations out of acceptance order");
     expect_true(cycle != device_cycle, "two device allocations in one cycle");
@@ -528,16 +553,17 @@ module tb_order_table #(
       write.line = burst.lines[burst.handed];
       write.stamp = burst.stamp;
       write.transfer_cycle = cycle;
+      write.busy_cycle = cycle + longint'(busy_delay);
       write.grant_latency = burst.grant_latency;
       write.request_cycle = -1;
       model.add_write(write);
       burst.writes.push_back(write);
       tracker_write[index] = write;
-      wt_busy[index] <= 1'b1;
       wt_line_flat[index*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= write.line[LINE_ADDR_WIDTH-1:0];
       if (burst.rtype == IOCB_RTYPE_DEVICE) check_device_order(burst.stamp);
     end
     burst.handed++;
+    burst.handed_cycle = cycle;
     if (burst.handed == burst.lines.size()) void'(write_bursts.pop_front());
   endtask
 
@@ -566,6 +592,7 @@ module tb_order_table #(
     burst.reads.push_back(read);
     reads_waiting.push_back(read);
     burst.handed++;
+    burst.handed_cycle = cycle;
     if (burst.handed == burst.lines.size()) void'(read_bursts.pop_front());
   endtask
 
@@ -619,6 +646,14 @@ module tb_order_table #(
     retired_chain_valid = wt_chain_valid[index];
     retired_chain_index = int'(wt_chain_index_flat[index*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
     retires++;
+  endtask
+
+  task automatic raise_busy();
+    for (int index = 0; index < WRITE_TRACKERS; index++) begin
+      if (tracker_write[index] != null && tracker_write[index].busy_cycle == cycle + 1) begin
+        wt_busy[index] <= 1'b1;
+      end
+    end
   endtask
 
   task automatic release_reads();
@@ -834,9 +869,7 @@ module tb_order_table #(
     check_ready();
     expect_true(reads_waiting.size() == 0 || !rt_free_valid || rt_alloc_valid,
                 "read line not allocated while a read tracker is free");
-    expect_true(bar_alloc_valid === (barriers_waiting.size() > 0 &&
-                                     barriers_outstanding < IOCB_BARRIERS),
-                "barrier allocation differs from the expected");
+    check_barrier_alloc();
     expect_true(!(bar_alloc_valid && wt_alloc_valid), "write allocated with a barrier");
 
     if (bar_alloc_valid) take_barrier_alloc();
@@ -845,6 +878,7 @@ module tb_order_table #(
     if (read_take) take_read_line();
     if (rt_alloc_valid) take_read_alloc();
     if (wt_retire_valid) take_retire();
+    raise_busy();
     release_reads();
     update_barriers();
     if (write_take || read_take || rt_alloc_valid || wt_retire_valid) last_progress = cycle;
@@ -999,6 +1033,7 @@ module tb_order_table #(
     retire_percent = 100;
     chain_percent = 100;
     read_free_delay_max = 2;
+    busy_delay = 1;
     lifo_free = 1'b1;
     write_gate = 1'b1;
     read_gate = 1'b1;
@@ -1071,6 +1106,61 @@ module tb_order_table #(
     expect_true(behind.handed == 0, "barrier: write passed a barrier waiting for its turn");
     earlier.hold = 1'b0;
     wait_quiet();
+  endtask
+
+  // A barrier waits in the link stage while IOCB_BARRIERS barriers have no
+  // bdone yet, and while a write handed over before it is not on wt_busy.
+  task automatic case_barrier_wait();
+    burst_item earlier;
+    burst_item barrier;
+    burst_item extra;
+    burst_item behind;
+    int last_index;
+    $display("case barrier_wait");
+
+    // maintenance entries all taken
+    earlier = add_write(1, 0, 1'b0, 1'b0, LINE_A, 1, 1'b1);
+    for (int count = 0; count < IOCB_BARRIERS; count++) barrier = add_barrier(count);
+    wait_handed(barrier);
+    wait_cycles(2);
+    expect_true(barriers_outstanding == IOCB_BARRIERS, "barrier_wait: barriers not all allocated");
+    extra = add_barrier(IOCB_BARRIERS);
+    behind = add_write(2, 0, 1'b0, 1'b0, LINE_B, 1, 1'b0);
+    wait_handed(extra);
+    wait_cycles(6);
+    expect_true(barriers_outstanding == IOCB_BARRIERS && barriers_waiting.size() == 1 &&
+                bar_alloc_valid === 1'b0, "barrier_wait: barrier allocated with no entry free");
+    expect_true(behind.handed == 0 && s_wline_ready === 1'b0,
+                "barrier_wait: write passed a waiting barrier");
+    earlier.hold = 1'b0;
+    wait_quiet();
+
+    // With wt_busy three cycles after the allocation, the last write is still
+    // off wt_busy while the barrier sits in the link stage.
+    busy_delay = 3;
+    for (int lines = 1; lines <= 3; lines += 2) begin
+      write_gate = 1'b0;
+      earlier = add_write(3, 0, 1'b0, 1'b0, LINE_C, lines, 1'b1);
+      barrier = add_barrier(3);
+      behind = add_write(4, 0, 1'b1, 1'b0, LINE_A, 1, 1'b0);
+      wait_cycles(1);
+      write_gate = 1'b1;
+      wait_handed(barrier);
+      last_index = write_index(earlier, lines - 1);
+      expect_true(barrier.handed_cycle == earlier.handed_cycle + 1,
+                  "barrier_wait: barrier not handed over right after the write");
+      expect_true(wt_busy[last_index] === 1'b0 && bar_alloc_valid === 1'b0,
+                  "barrier_wait: barrier allocated before the write shows on wt_busy");
+      wait_handed(behind);
+      wait_cycles(4);
+      expect_true(barriers_active.size() == 1 && barriers_active[0].waits_for.size() == lines,
+                  "barrier_wait: barrier does not wait for the earlier writes");
+      expect_true(!wt_may_request[write_index(behind, 0)] && !wt_may_commit[write_index(behind, 0)],
+                  "barrier_wait: later write not blocked");
+      earlier.hold = 1'b0;
+      wait_quiet();
+    end
+    busy_delay = 1;
   endtask
 
   // Every write sits on its ID list and its ID-and-tag list.
@@ -1322,6 +1412,11 @@ module tb_order_table #(
     if (WRITE_TRACKERS >= 16) case_throughput();
   endtask
 
+  task automatic run_barrier();
+    directed_knobs();
+    case_barrier_wait();
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_knobs();
     write_gap_percent = $urandom_range(40, 0);
@@ -1332,6 +1427,7 @@ module tb_order_table #(
     grant_latency_max = $urandom_range(30, 2);
     long_grant_percent = 2;
     read_free_delay_max = $urandom_range(20, 1);
+    busy_delay = 1;
     relaxed_percent = 15;
     ido_percent = 30;
     barrier_percent = 3;
@@ -1473,6 +1569,7 @@ module tb_order_table #(
     case (test)
       "directed": run_directed();
       "wrap": run_wrap();
+      "barrier": run_barrier();
       "random": run_random(bursts, reset_at);
       default: fail($sformatf("unknown test %s", test));
     endcase

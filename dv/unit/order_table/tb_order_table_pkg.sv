@@ -20,6 +20,7 @@ package tb_order_table_pkg;
     bit [IOCB_OPCODE_WIDTH-1:0] opcode;
     longint lines[$];
     int handed;  // lines transferred so far
+    longint handed_cycle;  // transfer cycle of the latest line
     bit hold;  // ownership is not granted while set
     int grant_latency;
     int buffer_index;  // B or R burst record
@@ -38,6 +39,7 @@ package tb_order_table_pkg;
     longint line;
     longint stamp;
     longint transfer_cycle;
+    longint busy_cycle;  // first cycle with its wt_busy bit set
     bit live;
     int grant_latency;
     longint request_cycle;
