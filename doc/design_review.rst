@@ -206,4 +206,91 @@ Plan review
 Protocol model findings
 -----------------------
 
-Findings of the protocol models take the same form, numbered from P1.
+The protocol models and their counterexamples are described in the protocol
+model notes. Rows P2 to P12 were found by removing one rule at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 32 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A credit grant overtakes its retry on the fabric, finds no retried
+       request and is lost. The write waits for ever.
+     - high
+     - The bridge banks a credit grant that finds no retried request of its
+       home and class and uses it for the next retry.
+     - protocol model; test not written yet at the top level
+   * - P2
+     - A release on a snoop-share ends the watch on a speculative read
+       without marking it, and the read returns stale data.
+     - high
+     - Every release marks the watched reads of its line (S4).
+     - protocol model; snoop_engine_directed_small
+   * - P3
+     - The home grants own-without-data without collecting a dirty copy, and
+       a later release exposes stale memory.
+     - high
+     - The home collects dirty data before any grant (S5).
+     - protocol model; the home model enforces it in every top-level test
+   * - P4
+     - A snoop overtakes a grant whose acknowledgement is still in flight.
+     - high
+     - No snoop of a granted line before its GRANT_ACK arrives at the home.
+     - protocol model; the home model enforces it in every top-level test
+   * - P5
+     - The home snoops the bridge for the bridge's own snapshot read of a
+       line it owns.
+     - medium
+     - The home holds every request of the recorded owner, reads included,
+       until its write-back or release.
+     - protocol model; the home model enforces it
+   * - P6
+     - A watched read misses the bridge's own commit to its line (R7).
+     - high
+     - The bridge's own commit marks watched reads of the line.
+     - protocol model; test not written yet at the top level
+   * - P7
+     - Two bridges each hold the other's oldest line through a younger
+       granted write and deadlock.
+     - high
+     - A write that may not commit releases on a snoop, and the oldest
+       granted write holds.
+     - protocol model; top_snoop_next_write_small (release of a younger
+       granted write)
+   * - P8
+     - A snoop in stage two meets the commit of its write, is parked on the
+       freed tracker and is never answered.
+     - high
+     - A commit in the decision cycle answers the snoop invalid at once.
+     - pipeline model; snoop_engine_directed_small, wt_decision_cycle_small
+   * - P9
+     - The commit chain runs from a relaxed write to a strict successor that
+       must still wait for an older write (S1).
+     - high
+     - The chain continues only from the oldest write on the successor's
+       list.
+     - pipeline model; wt_chain_relaxed_small, order_table_directed_small
+   * - P10
+     - A held snoop's credit returns with its answer, and a later held write
+       finds no reserved data credit.
+     - high
+     - A held snoop's credit returns only after its write-back's data credit
+       is back (S6).
+     - pipeline model; test not written yet
+   * - P11
+     - The continuation path goes ahead of held writes, and a held write
+       waits past the bound.
+     - high
+     - Held writes commit first.
+     - pipeline model; wt_held_first_small
+   * - P12
+     - The continuation commits a write that is not granted and sends a
+       second write-back of its line.
+     - high
+     - Every commit path checks that its write is still granted.
+     - pipeline model; test not written yet

@@ -7,4 +7,5 @@ Friarbird-IOCB
    interface
    architecture
    design_review
+   protocol_models
    test_plan

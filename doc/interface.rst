@@ -897,11 +897,9 @@ request. While ``rst_n`` is low:
 * ``irq`` is low.
 
 The first cycle after reset is the cycle that follows the first rising edge
-at which ``rst_n`` is high. From that cycle ``m_fab_link_req`` is high and
-APB can complete transfers. The AXI readies are registered and rise one cycle
-later, so a request that is valid in the first cycle after reset completes in
-the second. AXI requests are then held until the link is up and credits
-arrive. The link cannot be up in the first cycle, by H1.
+at which ``rst_n`` is high. From that cycle ``m_fab_link_req`` is high, AW, AR
+and APB can complete transfers, and AXI requests are held until the link is
+up and credits arrive. The link cannot be up in that cycle, by H1.
 
 A reset abandons every accepted AXI transaction without B or R, so the AXI
 master must be reset with the bridge or forget its outstanding transactions.

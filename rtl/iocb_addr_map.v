@@ -81,7 +81,7 @@ module iocb_addr_map #(
   );
 
   // TYPE SELECT
-  function [IOCB_RTYPE_WIDTH-1:0] granted_type;
+  function automatic [IOCB_RTYPE_WIDTH-1:0] granted_type;
     input [REGIONS-1:0] grant;
     input [REGIONS*IOCB_RTYPE_WIDTH-1:0] types;
     integer index;

@@ -268,6 +268,8 @@ module iocb_axi_front #(
   wire aw_ready;
   wire ar_ready;
   wire w_ready;
+  wire b_out_valid;
+  wire r_out_valid;
   wire aw_fire;
   wire ar_fire;
   wire [IOCB_STAMP_WIDTH-1:0] aw_stamp;
@@ -508,9 +510,6 @@ module iocb_axi_front #(
   );
 
   // B AND R SKID BUFFERS
-  wire b_out_valid;
-  wire r_out_valid;
-
   iocb_skid_buffer #(
       .WIDTH(B_SKID_WIDTH)
   ) u_b_skid (

@@ -156,7 +156,7 @@ module iocb_axi_front_split #(
 
   // The sign of the stamp difference gives the order across the wrap. This
   // holds because stamps in the front end lie within a few bursts of each other.
-  function [PENDING-1:0] older_entries;
+  function automatic [PENDING-1:0] older_entries;
     input [PENDING-1:0] valid;
     input [PENDING*IOCB_STAMP_WIDTH-1:0] stamps;
     input [IOCB_STAMP_WIDTH-1:0] reference;
@@ -172,7 +172,7 @@ module iocb_axi_front_split #(
     end
   endfunction
 
-  function [IOCB_LINE_BYTES-1:0] byte_range;
+  function automatic [IOCB_LINE_BYTES-1:0] byte_range;
     input [IOCB_LINE_OFFSET-1:0] low;
     input [IOCB_LINE_OFFSET-1:0] high;
     reg [IOCB_LINE_BYTES-1:0] ones;

@@ -118,7 +118,7 @@ module iocb_fabric_port_credits #(
   wire snoop_release;
 
   // COUNTER STEP
-  function [CREDIT_WIDTH-1:0] step;
+  function automatic [CREDIT_WIDTH-1:0] step;
     input [CREDIT_WIDTH-1:0] count;
     input returned;
     input consumed;

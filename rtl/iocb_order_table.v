@@ -164,7 +164,7 @@ module iocb_order_table #(
   localparam BARRIER_COUNT_WIDTH = $clog2(IOCB_BARRIERS + 1);
   localparam [BARRIER_COUNT_WIDTH-1:0] BARRIERS_FULL = IOCB_BARRIERS[BARRIER_COUNT_WIDTH-1:0];
 
-  function stamp_older;
+  function automatic stamp_older;
     input [IOCB_STAMP_WIDTH-1:0] first;
     input [IOCB_STAMP_WIDTH-1:0] second;
     reg [IOCB_STAMP_WIDTH-1:0] distance;

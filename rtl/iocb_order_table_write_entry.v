@@ -170,7 +170,7 @@ module iocb_order_table_write_entry #(
 
   // Stamps are compared modulo their width, which holds while the two are
   // less than half the stamp range apart.
-  function stamp_older;
+  function automatic stamp_older;
     input [IOCB_STAMP_WIDTH-1:0] first;
     input [IOCB_STAMP_WIDTH-1:0] second;
     reg [IOCB_STAMP_WIDTH-1:0] distance;
@@ -184,7 +184,7 @@ module iocb_order_table_write_entry #(
   // it, and from then on it is older than every read still to come. Write
   // stamps never lag a live write, so three quarters also counts for them.
   // Read stamps can lag a write, so only exactly two quarters counts.
-  function aging;
+  function automatic aging;
     input [QUARTER_WIDTH-1:0] quarter;
     input write_valid;
     input [QUARTER_WIDTH-1:0] write_quarter;
