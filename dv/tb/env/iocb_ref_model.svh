@@ -1,0 +1,323 @@
+class iocb_write_record;
+  bit [41:0]  line;
+  int         id;
+  bit [15:0]  tag;
+  bit         ido;
+  bit         relaxed;
+  bit         committed;
+  int         serial;
+  longint     order;
+  int         accept_cycle;
+  bit [63:0]  mask;
+  bit [511:0] data;
+  bit         poison;                   // line is poisoned after this write
+endclass
+
+class iocb_region;
+  bit        enable;
+  bit [1:0]  kind;
+  bit [35:0] base_page;
+  bit [35:0] limit_page;
+endclass
+
+class iocb_ref_model;
+  home_model  home;
+  int         bus_bytes;
+  int         id_width;
+
+  // MEMORY IMAGE
+  bit [511:0]      base[bit [41:0]];
+  bit              base_poison[bit [41:0]];
+  iocb_write_record history[bit [41:0]][$];
+  bit              b_done[int];
+
+  // CONFIGURATION MIRROR
+  iocb_region region[16];
+  bit [1:0]   default_type;
+  bit         poison_slverr;
+  bit [1:0]   grant_error[bit [41:0]];
+  bit [1:0]   read_error[bit [41:0]];
+  bit         read_poison[bit [41:0]];
+
+  longint     order_counter;
+  iocb_write_record uncommitted[$];     // in order of acceptance
+  longint     barriers[$];
+  int         commits;
+
+  function new(home_model home, int bus_bytes, int id_width);
+    this.home = home;
+    this.bus_bytes = bus_bytes;
+    this.id_width = id_width;
+    foreach (region[n]) region[n] = new();
+  endfunction
+
+  // First touch of a line takes its contents from the home.
+  function void touch(bit [41:0] line);
+    bit [511:0] value;
+    if (base.exists(line)) return;
+    for (int offset = 0; offset < 64; offset++)
+      value[8*offset+:8] = home.mem_read({line, 6'(offset)});
+    base[line] = value;
+    base_poison[line] = 0;
+  endfunction
+
+  function void touch_burst(iocb_axi_burst burst);
+    for (int beat = 0; beat <= burst.len; beat++) touch(burst.beat_address(beat) >> 6);
+  endfunction
+
+  // Store a preloaded line in the home and the image alike.
+  function void preload(bit [41:0] line, bit [511:0] value);
+    for (int offset = 0; offset < 64; offset++)
+      home.mem_write({line, 6'(offset)}, value[8*offset+:8]);
+    base[line] = value;
+    base_poison[line] = 0;
+    history.delete(line);
+  endfunction
+
+  // ADDRESS MAP
+  function bit [1:0] decode(bit [47:0] addr);
+    bit [35:0] page = addr[47:12];
+    foreach (region[n]) begin
+      if (region[n].enable && page >= region[n].base_page && page <= region[n].limit_page)
+        return region[n].kind;
+    end
+    return default_type;
+  endfunction
+
+  function bit refused(iocb_axi_burst burst);
+    if (burst.burst == IOCB_BURST_FIXED || burst.burst == 3) return 1;
+    if (burst.crosses_page()) return 1;
+    if (burst.burst == IOCB_BURST_WRAP && !burst.wrap_length_legal()) return 1;
+    if (burst.size_bytes() > bus_bytes) return 1;
+    if (burst.is_write) return !(burst.opcode inside {IOCB_AXOP_NORMAL, IOCB_AXOP_BARRIER});
+    return burst.opcode != IOCB_AXOP_NORMAL;
+  endfunction
+
+  // Local result of a burst: OKAY when it goes to the fabric.
+  function bit [1:0] local_result(iocb_axi_burst burst);
+    if (refused(burst)) return IOCB_RESP_SLVERR;
+    if (burst.is_write && burst.opcode == IOCB_AXOP_BARRIER) return IOCB_RESP_OKAY;
+    if (decode(burst.addr) == IOCB_RTYPE_UNMAPPED) return IOCB_RESP_DECERR;
+    return IOCB_RESP_OKAY;
+  endfunction
+
+  static function bit [1:0] fabric_response(bit [1:0] code);
+    case (code)
+      IOCB_FAB_OK: return IOCB_RESP_OKAY;
+      IOCB_FAB_NONEXISTENT: return IOCB_RESP_DECERR;
+      default: return IOCB_RESP_SLVERR;
+    endcase
+  endfunction
+
+  static function bit [1:0] worse(bit [1:0] a, bit [1:0] b);
+    if (a == IOCB_RESP_DECERR || b == IOCB_RESP_DECERR) return IOCB_RESP_DECERR;
+    if (a == IOCB_RESP_SLVERR || b == IOCB_RESP_SLVERR) return IOCB_RESP_SLVERR;
+    return IOCB_RESP_OKAY;
+  endfunction
+
+  function bit last_poison(bit [41:0] line);
+    if (history.exists(line) && history[line].size() > 0) return history[line][$].poison;
+    return base_poison[line];
+  endfunction
+
+  // WRITES
+  function bit [1:0] write_accepted(iocb_axi_burst burst, int cycle);
+    bit [1:0] result;
+    burst.accept_order = order_counter++;
+    burst.accept_cycle = cycle;
+    burst.split();
+    result = local_result(burst);
+    if (result == IOCB_RESP_OKAY && burst.opcode == IOCB_AXOP_BARRIER) barriers.push_back(burst.accept_order);
+    if (result != IOCB_RESP_OKAY || burst.opcode == IOCB_AXOP_BARRIER) return result;
+    foreach (burst.ops[n]) begin
+      iocb_line_op op = burst.ops[n];
+      iocb_write_record record = new();
+      bit grant_poison;
+      touch(op.line);
+      record.line = op.line;
+      record.id = burst.id;
+      record.tag = burst.tag;
+      record.ido = burst.ido;
+      record.relaxed = burst.relaxed;
+      record.serial = burst.serial;
+      record.order = burst.accept_order;
+      record.accept_cycle = cycle;
+      record.mask = op.mask;
+      record.data = op.data;
+      grant_poison = (op.mask != '1) && last_poison(op.line);
+      record.poison = burst.poison || grant_poison;
+      if (grant_error.exists(op.line) && grant_error[op.line] != IOCB_FAB_OK) begin
+        record.poison = 1;
+        result = worse(result, fabric_response(grant_error[op.line]));
+      end
+      if (grant_poison) result = worse(result, IOCB_RESP_SLVERR);
+      history[op.line].push_back(record);
+      uncommitted.push_back(record);
+    end
+    return result;
+  endfunction
+
+  // COMMITS
+  // A write-back with comp 0 commits the oldest uncommitted write of its
+  // line, because writes to one line commit in order of acceptance.
+  function string commit_seen(bit [41:0] line, bit [3:0] opcode, bit [63:0] mask, bit [511:0] data,
+                              bit poison);
+    iocb_write_record record;
+    int index = -1;
+    bit [511:0] expected;
+    bit expected_poison;
+    bit [511:0] checked;
+
+    if (history.exists(line)) begin
+      foreach (history[line][k]) begin
+        if (!history[line][k].committed) begin
+          index = k;
+          break;
+        end
+      end
+    end
+    if (index < 0) return $sformatf("write-back of line %h with no uncommitted write", line);
+    record = history[line][index];
+    record.committed = 1;
+    commits++;
+    foreach (uncommitted[n]) begin
+      if (uncommitted[n] == record) begin
+        uncommitted.delete(n);
+        break;
+      end
+    end
+
+    // CONTENTS
+    if (opcode != ((record.mask == '1) ? IOCB_DAT_WB_FULL : IOCB_DAT_WB_PARTIAL))
+      return $sformatf("write-back of line %h has opcode %0d for mask %h", line, opcode, record.mask);
+    if (opcode == IOCB_DAT_WB_PARTIAL && mask != record.mask)
+      return $sformatf("WB_PARTIAL of line %h has mask %h, expected %h", line, mask, record.mask);
+    if (poison != record.poison)
+      return $sformatf("write-back of line %h has poison %0d, expected %0d", line, poison, record.poison);
+    version(line, index + 1, expected, expected_poison);
+    checked = (grant_error.exists(line) || opcode == IOCB_DAT_WB_FULL) ? mask_bits(record.mask) : '1;
+    if (((data ^ expected) & checked) != 0)
+      return $sformatf("write-back of line %h carries %h, expected %h", line, data & checked, expected & checked);
+
+    // ORDER
+    if (!record.relaxed) begin
+      foreach (uncommitted[n]) begin
+        iocb_write_record older = uncommitted[n];
+        if (older.order >= record.order) break;
+        if (older.id == record.id && (!record.ido || older.tag == record.tag))
+          return $sformatf("write of id %0h tag %0h to line %h committed before an older write of its stream to line %h",
+                           record.id, record.tag, line, older.line);
+      end
+    end
+    foreach (barriers[n]) begin
+      if (barriers[n] < record.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
+        return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
+                         line, uncommitted[0].line);
+    end
+    return "";
+  endfunction
+
+  static function bit [511:0] mask_bits(bit [63:0] mask);
+    bit [511:0] bits;
+    for (int offset = 0; offset < 64; offset++) bits[8*offset+:8] = {8{mask[offset]}};
+    return bits;
+  endfunction
+
+  // READS
+  // Versions of a line are numbered by the writes applied, 0 being the base.
+  // A read must see every write of its own ID accepted before it and every
+  // write whose B was seen before it.
+  function int lowest_version(iocb_axi_burst burst, bit [41:0] line);
+    int lowest = 0;
+    touch(line);
+    if (!history.exists(line)) return 0;
+    foreach (history[line][k]) begin
+      iocb_write_record record = history[line][k];
+      if (record.id == burst.id || b_done.exists(record.serial)) lowest = k + 1;
+    end
+    return lowest;
+  endfunction
+
+  // Writes accepted before the given cycle may have reached the line.
+  function int highest_version(bit [41:0] line, int cycle);
+    int highest = 0;
+    if (!history.exists(line)) return 0;
+    foreach (history[line][k])
+      if (history[line][k].accept_cycle < cycle) highest = k + 1;
+    return highest;
+  endfunction
+
+  function void version(bit [41:0] line, int count, output bit [511:0] value, output bit poison);
+    value = base[line];
+    poison = base_poison[line];
+    for (int k = 0; k < count; k++) begin
+      iocb_write_record record = history[line][k];
+      for (int offset = 0; offset < 64; offset++)
+        if (record.mask[offset]) value[8*offset+:8] = record.data[8*offset+:8];
+      poison = record.poison;
+    end
+  endfunction
+
+  function int versions(bit [41:0] line);
+    return history.exists(line) ? history[line].size() : 0;
+  endfunction
+
+  // FINAL IMAGE
+  function void home_line(bit [41:0] line, output bit [511:0] value);
+    for (int offset = 0; offset < 64; offset++)
+      value[8*offset+:8] = home.mem_read({line, 6'(offset)});
+  endfunction
+
+  function int check_image(output string message);
+    int mismatches = 0;
+    foreach (base[line]) begin
+      bit [511:0] expected;
+      bit [511:0] seen;
+      bit         poison;
+      version(line, versions(line), expected, poison);
+      home_line(line, seen);
+      if (seen != expected) begin
+        if (mismatches == 0)
+          message = $sformatf("final image of line %h is %h, expected %h", line, seen, expected);
+        mismatches++;
+      end
+    end
+    return mismatches;
+  endfunction
+
+  // After a reset the committed writes of a line are a prefix of its
+  // history that holds at least every write answered on B.
+  function int resync(output string message);
+    int mismatches = 0;
+    foreach (base[line]) begin
+      bit [511:0] seen;
+      int lowest = 0;
+      int matched = -1;
+      int total = versions(line);
+      home_line(line, seen);
+      for (int k = 0; k < total; k++) if (b_done.exists(history[line][k].serial)) lowest = k + 1;
+      for (int k = total; k >= lowest; k--) begin
+        bit [511:0] value;
+        bit poison;
+        version(line, k, value, poison);
+        if (value == seen) begin
+          matched = k;
+          base_poison[line] = poison;
+          break;
+        end
+      end
+      if (matched < 0) begin
+        if (mismatches == 0)
+          message = $sformatf("line %h after reset is %h, which no committed prefix of its %0d writes (at least %0d) gives",
+                              line, seen, total, lowest);
+        mismatches++;
+      end
+      base[line] = seen;
+      history.delete(line);
+    end
+    b_done.delete();
+    uncommitted.delete();
+    barriers.delete();
+    return mismatches;
+  endfunction
+endclass

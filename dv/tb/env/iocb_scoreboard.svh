@@ -1,0 +1,220 @@
+class iocb_read_expect;
+  iocb_axi_burst burst;
+  bit [1:0]      local_resp;
+  int            lowest[$];             // per line operation
+  int            beat;
+  int            op;
+  int            op_first_cycle;
+  bit [511:0]    op_data;
+  bit [63:0]     op_seen;
+  bit [1:0]      op_resp;
+  bit            op_user;
+endclass
+
+class iocb_write_expect;
+  iocb_axi_burst burst;
+  bit [1:0]      resp;
+endclass
+
+class iocb_scoreboard;
+  iocb_ref_model model;
+  int            errors;
+  string         first_error;
+
+  iocb_write_expect b_expect[int][$];
+  iocb_read_expect  r_expect[int][$];
+  int               r_burst_id = -1;    // ID of the R burst in progress
+
+  // Counts for the tests
+  int writes_accepted;
+  int reads_accepted;
+  int b_count;
+  int r_bursts;
+  int r_poisoned_lines;
+  int r_error_lines;
+  int r_exact_lines;
+
+  function new(iocb_ref_model model);
+    this.model = model;
+  endfunction
+
+  function void error(string message);
+    if (errors == 0) first_error = message;
+    errors++;
+    if (errors <= 10) $display("ERROR: %s", message);
+  endfunction
+
+  function int outstanding();
+    int count = 0;
+    foreach (b_expect[id]) count += b_expect[id].size();
+    foreach (r_expect[id]) count += r_expect[id].size();
+    return count;
+  endfunction
+
+  function void forget();
+    b_expect.delete();
+    r_expect.delete();
+    r_burst_id = -1;
+  endfunction
+
+  // ACCEPTANCE
+  function void write_accepted(iocb_axi_burst burst, int cycle);
+    iocb_write_expect expect_b = new();
+    expect_b.burst = burst;
+    expect_b.resp = model.write_accepted(burst, cycle);
+    b_expect[burst.id].push_back(expect_b);
+    writes_accepted++;
+  endfunction
+
+  function void read_accepted(iocb_axi_burst burst, int cycle);
+    iocb_read_expect expect_r = new();
+    burst.accept_order = model.order_counter++;
+    burst.accept_cycle = cycle;
+    burst.split();
+    expect_r.burst = burst;
+    expect_r.local_resp = model.local_result(burst);
+    foreach (burst.ops[n]) expect_r.lowest.push_back(model.lowest_version(burst, burst.ops[n].line));
+    r_expect[burst.id].push_back(expect_r);
+    reads_accepted++;
+  endfunction
+
+  // WRITE RESPONSE
+  function void b_seen(int id, bit [1:0] resp, int cycle);
+    iocb_write_expect expect_b;
+    b_count++;
+    if (!b_expect.exists(id) || b_expect[id].size() == 0) begin
+      error($sformatf("cycle %0d: B id %0h resp %0d with no write outstanding on that ID", cycle, id, resp));
+      return;
+    end
+    expect_b = b_expect[id].pop_front();
+    model.b_done[expect_b.burst.serial] = 1;
+    if (resp != expect_b.resp)
+      error($sformatf("cycle %0d: B resp %0d for %s, expected %0d", cycle, resp,
+                      expect_b.burst.describe(), expect_b.resp));
+  endfunction
+
+  // READ DATA
+  function void r_seen(int id, bit [511:0] data, bit [1:0] resp, bit last, bit user, int cycle);
+    iocb_read_expect expect_r;
+    iocb_axi_burst   burst;
+    iocb_line_op     op;
+    int              low;
+    int              high;
+
+    if (r_burst_id >= 0 && id != r_burst_id) begin
+      error($sformatf("cycle %0d: R id %0h interleaves the burst of id %0h", cycle, id, r_burst_id));
+    end
+    if (!r_expect.exists(id) || r_expect[id].size() == 0) begin
+      error($sformatf("cycle %0d: R id %0h with no read outstanding on that ID", cycle, id));
+      return;
+    end
+    expect_r = r_expect[id][0];
+    burst = expect_r.burst;
+    op = burst.ops[expect_r.op];
+    if (expect_r.beat == op.first_beat) begin
+      expect_r.op_first_cycle = cycle;
+      expect_r.op_seen = '0;
+      expect_r.op_resp = resp;
+      expect_r.op_user = user;
+    end else if (resp != expect_r.op_resp || user != expect_r.op_user) begin
+      error($sformatf("cycle %0d: beat %0d of %s has resp %0d ruser %0d, other beats of its line %0d %0d",
+                      cycle, expect_r.beat, burst.describe(), resp, user, expect_r.op_resp, expect_r.op_user));
+    end
+
+    burst.beat_lanes(expect_r.beat, low, high);
+    for (int lane = low; lane <= high; lane++) begin
+      bit [5:0] offset = burst.lane_address(expect_r.beat, lane) % 64;
+      expect_r.op_seen[offset] = 1;
+      expect_r.op_data[8*offset+:8] = data[8*lane+:8];
+    end
+
+    if (last != (expect_r.beat == burst.len))
+      error($sformatf("cycle %0d: RLAST %0d on beat %0d of %s", cycle, last, expect_r.beat, burst.describe()));
+
+    if (expect_r.beat == op.first_beat + op.beats - 1) begin
+      check_line(expect_r, cycle);
+      expect_r.op++;
+    end
+
+    r_burst_id = id;
+    if (expect_r.beat == burst.len) begin
+      void'(r_expect[id].pop_front());
+      r_burst_id = -1;
+      r_bursts++;
+    end else begin
+      expect_r.beat++;
+    end
+  endfunction
+
+  function void check_line(iocb_read_expect expect_r, int cycle);
+    iocb_axi_burst burst = expect_r.burst;
+    iocb_line_op   op = burst.ops[expect_r.op];
+    bit [41:0]     line = op.line;
+    int            lowest = expect_r.lowest[expect_r.op];
+    int            highest;
+    bit            injected_poison;
+    string         where;
+
+    where = $sformatf("cycle %0d: line %h of %s", cycle, line, burst.describe());
+
+    // LOCAL ERRORS
+    if (expect_r.local_resp != IOCB_RESP_OKAY) begin
+      if (expect_r.op_resp != expect_r.local_resp || expect_r.op_user != 0)
+        error($sformatf("%s: resp %0d ruser %0d, expected %0d and 0", where, expect_r.op_resp,
+                        expect_r.op_user, expect_r.local_resp));
+      else if ((expect_r.op_data & iocb_ref_model::mask_bits(op.mask)) != 0)
+        error($sformatf("%s: local error beats carry nonzero data", where));
+      return;
+    end
+
+    // FABRIC ERRORS
+    if (model.read_error.exists(line) && model.read_error[line] != IOCB_FAB_OK) begin
+      bit [1:0] expected = iocb_ref_model::fabric_response(model.read_error[line]);
+      r_error_lines++;
+      if (expect_r.op_resp != expected || expect_r.op_user != 0)
+        error($sformatf("%s: resp %0d ruser %0d, expected %0d and 0 for a read data error", where,
+                        expect_r.op_resp, expect_r.op_user, expected));
+      return;
+    end
+
+    // DATA OF AN ALLOWED VERSION
+    highest = model.highest_version(line, expect_r.op_first_cycle);
+    if (highest < lowest) highest = lowest;
+    injected_poison = model.read_poison.exists(line);
+    for (int k = highest; k >= lowest; k--) begin
+      bit [511:0] value;
+      bit         poison;
+      bit [1:0]   expected_resp;
+      bit         expected_user;
+      model.version(line, k, value, poison);
+      poison |= injected_poison;
+      expected_resp = (poison && model.poison_slverr) ? IOCB_RESP_SLVERR : IOCB_RESP_OKAY;
+      expected_user = poison && !model.poison_slverr;
+      if (expect_r.op_resp != expected_resp || expect_r.op_user != expected_user) continue;
+      if (expected_resp == IOCB_RESP_OKAY && ((value ^ expect_r.op_data) & iocb_ref_model::mask_bits(op.mask)) != 0)
+        continue;
+      if (poison) r_poisoned_lines++;
+      if (highest == lowest) r_exact_lines++;
+      return;
+    end
+    begin
+      bit [511:0] value;
+      bit poison;
+      model.version(line, highest, value, poison);
+      error($sformatf("%s: resp %0d ruser %0d data %h matches no version %0d to %0d (newest %h)",
+                      where, expect_r.op_resp, expect_r.op_user, expect_r.op_data & iocb_ref_model::mask_bits(op.mask),
+                      lowest, highest, value & iocb_ref_model::mask_bits(op.mask)));
+    end
+  endfunction
+
+  function void report_leftovers();
+    foreach (b_expect[id])
+      if (b_expect[id].size() > 0)
+        error($sformatf("%0d writes of id %0h never answered on B, first %s", b_expect[id].size(), id,
+                        b_expect[id][0].burst.describe()));
+    foreach (r_expect[id])
+      if (r_expect[id].size() > 0)
+        error($sformatf("%0d reads of id %0h never completed on R, first %s", r_expect[id].size(), id,
+                        r_expect[id][0].burst.describe()));
+  endfunction
+endclass

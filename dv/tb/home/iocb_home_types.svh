@@ -1,0 +1,128 @@
+typedef class cpu_operation;
+
+typedef enum int {
+  OWNER_NONE,
+  OWNER_BRIDGE,
+  OWNER_CPU
+} home_owner_e;
+
+typedef enum int {
+  CPU_READ,
+  CPU_STEAL,
+  CPU_WRITE
+} cpu_operation_e;
+
+typedef enum int {
+  CPU_START,
+  CPU_SNOOPING,
+  CPU_WAIT_WRITE_BACK,
+  CPU_OWNED,
+  CPU_HOLD
+} cpu_phase_e;
+
+typedef enum int {
+  TXN_WAITING,                          // request held by the home
+  TXN_RETRIED,                          // RETRY sent, resend expected
+  TXN_GRANTED,                          // line owned by the bridge
+  TXN_DATA                              // device write or atomic being answered
+} home_txn_e;
+
+// Channels that the home credits, in the order of its credit outputs
+typedef enum int {
+  HOME_CHANNEL_RREQ,
+  HOME_CHANNEL_WREQ,
+  HOME_CHANNEL_DAT,
+  HOME_CHANNEL_RSP
+} home_channel_e;
+
+typedef struct packed {
+  bit [41:0] line;
+  bit [63:0] token;
+} ordered_write;
+
+class home_request;
+  bit         is_data;                  // outbound data message rather than a request
+  bit         write_lane;
+  bit [3:0]   opcode;
+  bit [8:0]   txn;
+  int         home;
+  bit [41:0]  line;
+  bit [2:0]   attr;
+  bit [63:0]  mask;
+  bit         allow_retry;
+  int         arrival;
+  int         due;
+  bit         retry;                    // answer RETRY when due
+  bit         early_grant;              // its CREDIT_GRANT was sent ahead of the RETRY
+
+  bit [511:0] data;
+  bit         poison;
+  bit         comp;
+  bit [3:0]   atomic;
+  bit [511:0] result;
+  bit         result_poison;
+  bit [1:0]   result_error;
+endclass
+
+class home_line;
+  bit [41:0]   line;
+  home_owner_e owner = OWNER_NONE;
+  bit [8:0]    owner_txn;
+  int          grant_serial;
+  bit          grant_sent;
+  bit          ack_pending;
+  bit          sharer;
+
+  bit          snoop_queued;
+  bit          snoop_sent;
+  int          snoop_cycle;
+  bit [7:0]    snoop_id;
+  int          snoop_home;
+  bit          write_back_since_snoop;
+
+  cpu_operation active;
+  cpu_operation cpu_queue[$];
+  home_request  waiting[$];
+  bit           marked;                 // on the list of lines to look at this cycle
+endclass
+
+class cpu_operation;
+  cpu_operation_e kind;
+  int             cpu;
+  bit [41:0]      line;
+  bit [511:0]     data;
+  int             due;
+  cpu_phase_e     phase = CPU_START;
+  int             hold_until;
+  bit             done;
+endclass
+
+class home_txn;
+  home_txn_e   state;
+  home_request request;
+  home_line    target;
+  bit          grant_sent;
+endclass
+
+class home_grant;
+  home_line target;
+  int       home;
+  int       serial;
+  bit [8:0] txn;
+endclass
+
+class home_message;
+  bit [3:0]    opcode;
+  bit [8:0]    txn;
+  int          home;
+  bit          lane_class;
+  bit [1:0]    error;
+  bit          poison;
+  bit [511:0]  data;
+  bit [41:0]   line;
+  bit [7:0]    snoop_id;
+  bit          sent;
+  home_request request;
+  home_line    target;
+  home_grant   grant;
+endclass
