@@ -132,4 +132,483 @@ module iocb_read_tracker #(
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   output wire [RT_INDEX_WIDTH-1:0] err_index;
 
+  localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
+  localparam FOLD_WIDTH = FOLD_SLICES * IOCB_HOME_WIDTH;
+  localparam PICK_GROUP = 16;
+
+  function [IOCB_HOME_WIDTH-1:0] line_fold;
+    input [LINE_ADDR_WIDTH-1:0] line_address;
+    reg [FOLD_WIDTH-1:0] padded;
+    integer slice;
+    begin
+      padded = {FOLD_WIDTH{1'b0}};
+      padded[LINE_ADDR_WIDTH-1:0] = line_address;
+      line_fold = {IOCB_HOME_WIDTH{1'b0}};
+      for (slice = 0; slice < FOLD_SLICES; slice = slice + 1) begin
+        line_fold = line_fold ^ padded[slice*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH];
+      end
+    end
+  endfunction
+
+  // TRACKER VECTORS
+  wire [READ_TRACKERS-1:0] request;
+  wire [READ_TRACKERS*IOCB_FAB_OPCODE_WIDTH-1:0] request_opcode_flat;
+  wire [READ_TRACKERS*IOCB_ATTR_WIDTH-1:0] request_attr_flat;
+  wire [READ_TRACKERS-1:0] request_allow_retry;
+  wire [READ_TRACKERS*IOCB_HOME_WIDTH-1:0] home_flat;
+  wire [READ_TRACKERS-1:0] zero_data;
+  wire [READ_TRACKERS-1:0] data_accept;
+  wire [READ_TRACKERS-1:0] answer_device;
+  wire [READ_TRACKERS-1:0] finish;
+  wire [READ_TRACKERS-1:0] err_read;
+  wire [READ_TRACKERS-1:0] err_poison;
+  wire [READ_TRACKERS-1:0] err_timeout;
+  wire [READ_TRACKERS-1:0] report_read;
+  wire [READ_TRACKERS-1:0] report_poison;
+  wire [READ_TRACKERS-1:0] report_timeout;
+  wire [READ_TRACKERS-1:0] pick_grant;
+
+  // ALLOCATION
+  wire [IOCB_HOME_WIDTH-1:0] alloc_fold;
+  wire [IOCB_HOME_WIDTH-1:0] alloc_home;
+  wire alloc_order_point;
+  wire alloc_device;
+  wire alloc_read;
+  wire alloc_maintenance;
+  wire alloc_can_send;
+  wire [IOCB_FAB_OPCODE_WIDTH-1:0] alloc_request_opcode;
+  wire [IOCB_ATTR_WIDTH-1:0] alloc_attr;
+
+  assign alloc_fold = line_fold(rt_alloc_line);
+  assign alloc_home = cfg_home_table[alloc_fold*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH];
+  assign alloc_order_point = rt_order_point[rt_alloc_index] | rt_alloc_relaxed;
+  assign alloc_device = rt_alloc_rtype == IOCB_RTYPE_DEVICE;
+  assign alloc_read = rt_alloc_opcode == IOCB_AXOP_NORMAL;
+  assign alloc_maintenance = (rt_alloc_opcode == IOCB_AXOP_CLEAN) |
+      (rt_alloc_opcode == IOCB_AXOP_INVALIDATE);
+
+  // The ordering table shows the new tracker's bits of rt_may_issue and
+  // rt_order_point in the rt_alloc cycle, so an idle read goes straight to the
+  // request register and leaves in the next cycle.
+  assign alloc_can_send = rt_alloc_valid & rt_may_issue[rt_alloc_index] & ~alloc_device &
+      (alloc_read | (alloc_maintenance & alloc_order_point));
+
+  assign alloc_request_opcode = (rt_alloc_opcode == IOCB_AXOP_CLEAN) ? IOCB_REQ_CLEAN :
+      (rt_alloc_opcode == IOCB_AXOP_INVALIDATE) ? IOCB_REQ_INVALIDATE :
+      alloc_order_point ? IOCB_REQ_READ_ONCE : IOCB_REQ_READ_WATCHED;
+
+  assign alloc_attr[IOCB_ATTR_NOSNOOP_BIT] = rt_alloc_nosnoop;
+  assign alloc_attr[IOCB_ATTR_NONCOHERENT_BIT] = rt_alloc_rtype == IOCB_RTYPE_NONCOHERENT;
+  assign alloc_attr[IOCB_ATTR_DEVICE_BIT] = 1'b0;
+
+  // FREE LIST
+  // A tracker that finishes in cycle t is in available_reg from t + 1 and can
+  // be the head from t + 2, which keeps it out of allocation compares in flight.
+  reg [READ_TRACKERS-1:0] available_reg;
+  reg [READ_TRACKERS-1:0] available_next;
+  reg head_valid_reg;
+  reg [RT_INDEX_WIDTH-1:0] head_index_reg;
+  wire [READ_TRACKERS-1:0] available_grant;
+  wire available_any;
+  wire [RT_INDEX_WIDTH-1:0] available_index;
+  wire head_load;
+
+  iocb_priority_picker #(
+      .N(READ_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_free_picker (
+      .request(available_reg),
+      .grant(available_grant),
+      .valid(available_any)
+  );
+
+  iocb_onehot_encoder #(
+      .N(READ_TRACKERS)
+  ) u_free_encoder (
+      .onehot(available_grant),
+      .index(available_index)
+  );
+
+  assign head_load = ~head_valid_reg | rt_alloc_valid;
+
+  always @* begin
+    available_next = available_reg | finish;
+    if (head_load) begin
+      available_next = available_next & ~available_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      available_reg <= {READ_TRACKERS{1'b1}};
+      head_valid_reg <= 1'b0;
+      head_index_reg <= {RT_INDEX_WIDTH{1'b0}};
+    end else begin
+      available_reg <= available_next;
+      if (head_load) begin
+        head_valid_reg <= available_any;
+        head_index_reg <= available_index;
+      end
+    end
+  end
+
+  // OWN COMMITS
+  // The compare runs a cycle after wt_commit. A read sent up to the commit
+  // cycle is then watched already, and one sent later is held by the home
+  // until the write-back arrives.
+  reg commit_valid_reg;
+  reg [LINE_ADDR_WIDTH-1:0] commit_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid_reg <= 1'b0;
+      commit_line_reg <= {LINE_ADDR_WIDTH{1'b0}};
+    end else begin
+      commit_valid_reg <= wt_commit_valid;
+      commit_line_reg <= wt_commit_line;
+    end
+  end
+
+  // REQUEST REGISTER CONTROL
+  reg rreq_valid_reg;
+  reg [RT_INDEX_WIDTH-1:0] rreq_index_reg;
+  wire rreq_free;
+  wire rreq_sent;
+  wire pick_valid;
+  wire pick_load;
+  wire bypass_load;
+  wire device_turn;
+
+  assign rreq_free = ~rreq_valid_reg | m_rreq_ready;
+  assign rreq_sent = rreq_valid_reg & m_rreq_ready;
+  assign device_turn = dev_go_valid & ~dev_go_write;
+  assign pick_load = rreq_free & pick_valid;
+  assign bypass_load = rreq_free & ~pick_valid & alloc_can_send;
+
+  // TRACKERS
+
+  genvar tracker;
+  generate
+    for (tracker = 0; tracker < READ_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [RT_INDEX_WIDTH-1:0] TRACKER_INDEX = tracker;
+      wire alloc_hit;
+
+      assign alloc_hit = rt_alloc_valid & (rt_alloc_index == TRACKER_INDEX);
+
+      iocb_read_tracker_entry #(
+          .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc_valid(alloc_hit),
+          .alloc_line(rt_alloc_line),
+          .alloc_home(alloc_home),
+          .alloc_opcode(rt_alloc_opcode),
+          .alloc_rtype(rt_alloc_rtype),
+          .alloc_nosnoop(rt_alloc_nosnoop),
+          .alloc_relaxed(rt_alloc_relaxed),
+          .alloc_sent(bypass_load),
+          .alloc_sent_watched(alloc_request_opcode == IOCB_REQ_READ_WATCHED),
+          .may_issue(rt_may_issue[tracker]),
+          .order_point(rt_order_point[tracker]),
+          .device_go(device_turn & (dev_go_index[RT_INDEX_WIDTH-1:0] == TRACKER_INDEX)),
+          .send_valid(pick_load & pick_grant[tracker]),
+          .sent_valid(rreq_sent & (rreq_index_reg == TRACKER_INDEX)),
+          .mark(snp_mark[tracker]),
+          .commit_valid(commit_valid_reg),
+          .commit_line(commit_line_reg),
+          .rsp_valid(s_rrsp_valid & (s_rrsp_index == TRACKER_INDEX)),
+          .rsp_opcode(s_rrsp_opcode),
+          .rsp_error(s_rrsp_error),
+          .dat_valid(s_rdat_valid & (s_rdat_index == TRACKER_INDEX)),
+          .dat_poison(s_rdat_poison),
+          .dat_error(s_rdat_error),
+          .regrant_valid(s_rregrant_valid & (s_rregrant_index == TRACKER_INDEX)),
+          .release_valid(rt_release_valid & (rt_release_index == TRACKER_INDEX)),
+          .timeout_tick(timeout_tick),
+          .report_read(report_read[tracker]),
+          .report_poison(report_poison[tracker]),
+          .report_timeout(report_timeout[tracker]),
+          .request(request[tracker]),
+          .request_opcode(request_opcode_flat[tracker*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH]),
+          .request_attr(request_attr_flat[tracker*IOCB_ATTR_WIDTH+:IOCB_ATTR_WIDTH]),
+          .request_allow_retry(request_allow_retry[tracker]),
+          .line(rt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
+          .home(home_flat[tracker*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH]),
+          .watched(rt_watched[tracker]),
+          .ready(rt_ready[tracker]),
+          .resp(rt_resp_flat[tracker*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH]),
+          .poison(rt_poison[tracker]),
+          .zero_data(zero_data[tracker]),
+          .data_accept(data_accept[tracker]),
+          .answer_device(answer_device[tracker]),
+          .finish(finish[tracker]),
+          .err_read(err_read[tracker]),
+          .err_poison(err_poison[tracker]),
+          .err_timeout(err_timeout[tracker])
+      );
+    end
+  endgenerate
+
+  // REQUEST PICK
+  // Round robin: the lowest request above the last pick, else the lowest.
+  reg [READ_TRACKERS-1:0] above_last_reg;
+  wire [READ_TRACKERS-1:0] upper_grant;
+  wire [READ_TRACKERS-1:0] lower_grant;
+  wire upper_valid;
+  wire [RT_INDEX_WIDTH-1:0] pick_index;
+
+  iocb_priority_picker #(
+      .N(READ_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_upper_picker (
+      .request(request & above_last_reg),
+      .grant(upper_grant),
+      .valid(upper_valid)
+  );
+
+  iocb_priority_picker #(
+      .N(READ_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_lower_picker (
+      .request(request),
+      .grant(lower_grant),
+      .valid(pick_valid)
+  );
+
+  assign pick_grant = upper_valid ? upper_grant : lower_grant;
+
+  iocb_onehot_encoder #(
+      .N(READ_TRACKERS)
+  ) u_pick_encoder (
+      .onehot(pick_grant),
+      .index(pick_index)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      above_last_reg <= {READ_TRACKERS{1'b1}};
+    end else if (pick_load) begin
+      above_last_reg <= {READ_TRACKERS{1'b1}} << pick_index << 1;
+    end
+  end
+
+  // PICKED FIELDS
+  reg [IOCB_FAB_OPCODE_WIDTH-1:0] pick_opcode;
+  reg [IOCB_ATTR_WIDTH-1:0] pick_attr;
+  reg [LINE_ADDR_WIDTH-1:0] pick_line;
+  reg [IOCB_HOME_WIDTH-1:0] pick_home;
+  reg pick_allow_retry;
+  integer select;
+
+  always @* begin
+    pick_opcode = {IOCB_FAB_OPCODE_WIDTH{1'b0}};
+    pick_attr = {IOCB_ATTR_WIDTH{1'b0}};
+    pick_line = {LINE_ADDR_WIDTH{1'b0}};
+    pick_home = {IOCB_HOME_WIDTH{1'b0}};
+    pick_allow_retry = 1'b0;
+    for (select = 0; select < READ_TRACKERS; select = select + 1) begin
+      pick_opcode = pick_opcode | (request_opcode_flat[select*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH] &
+          {IOCB_FAB_OPCODE_WIDTH{pick_grant[select]}});
+      pick_attr = pick_attr | (request_attr_flat[select*IOCB_ATTR_WIDTH+:IOCB_ATTR_WIDTH] &
+          {IOCB_ATTR_WIDTH{pick_grant[select]}});
+      pick_line = pick_line | (rt_line_flat[select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
+          {LINE_ADDR_WIDTH{pick_grant[select]}});
+      pick_home = pick_home | (home_flat[select*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] &
+          {IOCB_HOME_WIDTH{pick_grant[select]}});
+      pick_allow_retry = pick_allow_retry | (request_allow_retry[select] & pick_grant[select]);
+    end
+  end
+
+  // REQUEST REGISTER
+  reg [IOCB_FAB_OPCODE_WIDTH-1:0] rreq_opcode_reg;
+  reg [IOCB_HOME_WIDTH-1:0] rreq_home_reg;
+  reg [LINE_ADDR_WIDTH-1:0] rreq_line_reg;
+  reg [IOCB_ATTR_WIDTH-1:0] rreq_attr_reg;
+  reg rreq_allow_retry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rreq_valid_reg <= 1'b0;
+    end else if (rreq_free) begin
+      rreq_valid_reg <= pick_valid | alloc_can_send;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_load) begin
+      rreq_opcode_reg <= pick_opcode;
+      rreq_index_reg <= pick_index;
+      rreq_home_reg <= pick_home;
+      rreq_line_reg <= pick_line;
+      rreq_attr_reg <= pick_attr;
+      rreq_allow_retry_reg <= pick_allow_retry;
+    end else if (bypass_load) begin
+      rreq_opcode_reg <= alloc_request_opcode;
+      rreq_index_reg <= rt_alloc_index;
+      rreq_home_reg <= alloc_home;
+      rreq_line_reg <= rt_alloc_line;
+      rreq_attr_reg <= alloc_attr;
+      rreq_allow_retry_reg <= 1'b1;
+    end
+  end
+
+  // REQUEST MASK
+  // The byte mask RAM is read for a picked request as it is loaded, and again
+  // in every cycle the request waits, because RAM read data lasts one cycle.
+  // A request taken straight from rt_alloc keeps the mask in a register,
+  // since its row is written in that same cycle.
+  reg mask_held_reg;
+  reg [IOCB_LINE_BYTES-1:0] mask_held_data_reg;
+  wire [IOCB_LINE_BYTES-1:0] mask_read;
+
+  iocb_ram_1r1w #(
+      .WIDTH(IOCB_LINE_BYTES),
+      .DEPTH(READ_TRACKERS)
+  ) u_mask_ram (
+      .clk(clk),
+      .wr_en(rt_alloc_valid),
+      .wr_addr(rt_alloc_index),
+      .wr_data(rt_alloc_mask),
+      .wr_mask({IOCB_LINE_BYTES{1'b1}}),
+      .rd_en(pick_load | rreq_valid_reg),
+      .rd_addr(pick_load ? pick_index : rreq_index_reg),
+      .rd_data(mask_read)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mask_held_reg <= 1'b0;
+    end else if (pick_load) begin
+      mask_held_reg <= 1'b0;
+    end else if (bypass_load) begin
+      mask_held_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bypass_load) begin
+      mask_held_data_reg <= rt_alloc_mask;
+    end
+  end
+
+  // READ DATA RAM
+  // One bank per AXI beat of the line, each one tracker deep, so a line is
+  // written whole and any one beat is read per cycle.
+  wire rdat_write;
+  wire [BEATS_PER_LINE*DATA_WIDTH-1:0] bank_data_flat;
+  reg [BEAT_INDEX_WIDTH-1:0] read_beat_reg;
+  reg read_zero_reg;
+
+  assign rdat_write = |data_accept;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BEATS_PER_LINE; bank = bank + 1) begin : g_bank
+      localparam [BEAT_INDEX_WIDTH-1:0] BANK_INDEX = bank;
+
+      iocb_ram_1r1w #(
+          .WIDTH(DATA_WIDTH),
+          .DEPTH(READ_TRACKERS)
+      ) u_data_ram (
+          .clk(clk),
+          .wr_en(rdat_write),
+          .wr_addr(s_rdat_index),
+          .wr_data(s_rdat_data[bank*DATA_WIDTH+:DATA_WIDTH]),
+          .wr_mask({DATA_WIDTH{1'b1}}),
+          .rd_en(rdata_read_valid & (rdata_read_beat == BANK_INDEX)),
+          .rd_addr(rdata_read_index),
+          .rd_data(bank_data_flat[bank*DATA_WIDTH+:DATA_WIDTH])
+      );
+    end
+  endgenerate
+
+  // Lines without data (clean, invalidate, timeout) read as zero.
+  always @(posedge clk) begin
+    read_beat_reg <= rdata_read_beat;
+    read_zero_reg <= zero_data[rdata_read_index];
+  end
+
+  assign rdata_read_data = bank_data_flat[read_beat_reg*DATA_WIDTH+:DATA_WIDTH] &
+      {DATA_WIDTH{~read_zero_reg}};
+
+  // ERROR REPORTS
+  // Pending reports keep their tracker from being freed, so the error unit
+  // still finds its line, ID and tag.
+  wire [READ_TRACKERS-1:0] report_grant;
+  wire report_any;
+  wire [RT_INDEX_WIDTH-1:0] report_index;
+  wire report_is_read;
+  wire report_is_poison;
+  reg err_valid_reg;
+  reg [IOCB_ERR_TYPE_WIDTH-1:0] err_type_reg;
+  reg [RT_INDEX_WIDTH-1:0] err_index_reg;
+
+  iocb_priority_picker #(
+      .N(READ_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_report_picker (
+      .request(err_read | err_poison | err_timeout),
+      .grant(report_grant),
+      .valid(report_any)
+  );
+
+  iocb_onehot_encoder #(
+      .N(READ_TRACKERS)
+  ) u_report_encoder (
+      .onehot(report_grant),
+      .index(report_index)
+  );
+
+  assign report_is_read = |(report_grant & err_read);
+  assign report_is_poison = ~report_is_read & (|(report_grant & err_poison));
+  assign report_read = report_grant & {READ_TRACKERS{report_is_read}};
+  assign report_poison = report_grant & {READ_TRACKERS{report_is_poison}};
+  assign report_timeout = report_grant & {READ_TRACKERS{~report_is_read & ~report_is_poison}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_type_reg <= IOCB_ERR_READ;
+      err_index_reg <= {RT_INDEX_WIDTH{1'b0}};
+    end else begin
+      err_valid_reg <= report_any;
+      err_index_reg <= report_index;
+      if (report_is_read) begin
+        err_type_reg <= IOCB_ERR_READ;
+      end else if (report_is_poison) begin
+        err_type_reg <= IOCB_ERR_POISON_IN;
+      end else begin
+        err_type_reg <= IOCB_ERR_READ_TIMEOUT;
+      end
+    end
+  end
+
+  // DEVICE COMPLETION
+  reg device_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      device_done_reg <= 1'b0;
+    end else begin
+      device_done_reg <= |answer_device;
+    end
+  end
+
+  // OUTPUTS
+  assign rt_free_valid = head_valid_reg;
+  assign rt_free_index = head_index_reg;
+  assign rt_device_done_valid = device_done_reg;
+  assign m_rreq_valid = rreq_valid_reg;
+  assign m_rreq_opcode = rreq_opcode_reg;
+  assign m_rreq_index = rreq_index_reg;
+  assign m_rreq_home = rreq_home_reg;
+  assign m_rreq_line = rreq_line_reg;
+  assign m_rreq_attr = rreq_attr_reg;
+  assign m_rreq_mask = mask_held_reg ? mask_held_data_reg : mask_read;
+  assign m_rreq_allow_retry = rreq_allow_retry_reg;
+  assign err_valid = err_valid_reg;
+  assign err_type = err_type_reg;
+  assign err_index = err_index_reg;
+
 endmodule

@@ -112,4 +112,141 @@ module iocb_resp_rob #(
   output wire m_r_last;
   output wire m_r_poison;
 
+  // B BURSTS
+  iocb_resp_rob_bresp #(
+      .ID_WIDTH(ID_WIDTH),
+      .B_BURSTS(B_BURSTS)
+  ) u_bresp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_bburst_valid(s_bburst_valid),
+      .s_bburst_ready(s_bburst_ready),
+      .s_bburst_id(s_bburst_id),
+      .s_bburst_lines(s_bburst_lines),
+      .s_bburst_resp(s_bburst_resp),
+      .s_bburst_index(s_bburst_index),
+      .wt_bdone_valid(wt_bdone_valid),
+      .wt_bdone_bidx(wt_bdone_bidx),
+      .wt_bdone_resp(wt_bdone_resp),
+      .bar_bdone_valid(bar_bdone_valid),
+      .bar_bdone_bidx(bar_bdone_bidx),
+      .m_b_valid(m_b_valid),
+      .m_b_ready(m_b_ready),
+      .m_b_id(m_b_id),
+      .m_b_resp(m_b_resp)
+  );
+
+  // R BURSTS
+  wire start_valid;
+  wire start_ready;
+  wire [R_INDEX_WIDTH-1:0] start_burst;
+  wire [RT_INDEX_WIDTH-1:0] start_tracker;
+  wire start_local;
+  wire [ID_WIDTH-1:0] start_id;
+  wire [IOCB_PAGE_OFFSET-1:0] start_addr;
+  wire [IOCB_AXI_LEN_WIDTH-1:0] start_len;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] start_size;
+  wire start_wrap;
+  wire [IOCB_PAGE_OFFSET-1:0] start_wrap_mask;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] start_resp;
+  wire [RT_INDEX_WIDTH-1:0] line_tracker;
+  wire line_next_valid;
+  wire [RT_INDEX_WIDTH-1:0] line_next_tracker;
+  wire done_valid;
+  wire [R_INDEX_WIDTH-1:0] done_burst;
+  wire retire_valid;
+  wire [R_INDEX_WIDTH-1:0] retire_burst;
+
+  iocb_resp_rob_rlist #(
+      .ID_WIDTH(ID_WIDTH),
+      .READ_TRACKERS(READ_TRACKERS),
+      .R_BURSTS(R_BURSTS)
+  ) u_rlist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_rburst_valid(s_rburst_valid),
+      .s_rburst_ready(s_rburst_ready),
+      .s_rburst_id(s_rburst_id),
+      .s_rburst_addr(s_rburst_addr),
+      .s_rburst_len(s_rburst_len),
+      .s_rburst_size(s_rburst_size),
+      .s_rburst_burst(s_rburst_burst),
+      .s_rburst_lines(s_rburst_lines),
+      .s_rburst_resp(s_rburst_resp),
+      .s_rburst_index(s_rburst_index),
+      .rt_alloc_valid(rt_alloc_valid),
+      .rt_alloc_index(rt_alloc_index),
+      .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_ready(rt_ready),
+      .m_start_valid(start_valid),
+      .m_start_ready(start_ready),
+      .m_start_burst(start_burst),
+      .m_start_tracker(start_tracker),
+      .m_start_local(start_local),
+      .m_start_id(start_id),
+      .m_start_addr(start_addr),
+      .m_start_len(start_len),
+      .m_start_size(start_size),
+      .m_start_wrap(start_wrap),
+      .m_start_wrap_mask(start_wrap_mask),
+      .m_start_resp(start_resp),
+      .line_tracker(line_tracker),
+      .line_next_valid(line_next_valid),
+      .line_next_tracker(line_next_tracker),
+      .done_valid(done_valid),
+      .done_burst(done_burst),
+      .retire_valid(retire_valid),
+      .retire_burst(retire_burst)
+  );
+
+  // R BEATS
+  iocb_resp_rob_rbeat #(
+      .DATA_WIDTH(DATA_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
+      .READ_TRACKERS(READ_TRACKERS),
+      .R_BURSTS(R_BURSTS)
+  ) u_rbeat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_start_valid(start_valid),
+      .s_start_ready(start_ready),
+      .s_start_burst(start_burst),
+      .s_start_tracker(start_tracker),
+      .s_start_local(start_local),
+      .s_start_id(start_id),
+      .s_start_addr(start_addr),
+      .s_start_len(start_len),
+      .s_start_size(start_size),
+      .s_start_wrap(start_wrap),
+      .s_start_wrap_mask(start_wrap_mask),
+      .s_start_resp(start_resp),
+      .line_tracker(line_tracker),
+      .line_next_valid(line_next_valid),
+      .line_next_tracker(line_next_tracker),
+      .done_valid(done_valid),
+      .done_burst(done_burst),
+      .retire_valid(retire_valid),
+      .retire_burst(retire_burst),
+      .rt_alloc_valid(rt_alloc_valid),
+      .rt_alloc_index(rt_alloc_index),
+      .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_ready(rt_ready),
+      .rt_resp_flat(rt_resp_flat),
+      .rt_poison(rt_poison),
+      .rt_release_valid(rt_release_valid),
+      .rt_release_index(rt_release_index),
+      .rdata_read_valid(rdata_read_valid),
+      .rdata_read_index(rdata_read_index),
+      .rdata_read_beat(rdata_read_beat),
+      .rdata_read_data(rdata_read_data),
+      .cfg_poison_slverr(cfg_poison_slverr),
+      .m_r_valid(m_r_valid),
+      .m_r_ready(m_r_ready),
+      .m_r_id(m_r_id),
+      .m_r_data(m_r_data),
+      .m_r_resp(m_r_resp),
+      .m_r_last(m_r_last),
+      .m_r_poison(m_r_poison)
+  );
+
 endmodule
