@@ -305,9 +305,9 @@ module iocb_axi_front_split #(
 
   generate
     if (WRITE != 0) begin : g_write_opcodes
-      assign opcode_bad = head_opcode != IOCB_AXOP_NORMAL &&
-          head_opcode != IOCB_AXOP_BARRIER && head_opcode != IOCB_AXOP_ATOMIC_ADD &&
-          head_opcode != IOCB_AXOP_ATOMIC_SWAP && head_opcode != IOCB_AXOP_ATOMIC_CAS;
+      // Far atomics have no write-back or result path yet, so they complete
+      // locally as unsupported opcodes instead of leaving as plain writes.
+      assign opcode_bad = head_opcode != IOCB_AXOP_NORMAL && head_opcode != IOCB_AXOP_BARRIER;
     end else begin : g_read_opcodes
       assign opcode_bad = head_opcode != IOCB_AXOP_NORMAL &&
           head_opcode != IOCB_AXOP_CLEAN && head_opcode != IOCB_AXOP_INVALIDATE;
