@@ -17,9 +17,9 @@ FULL_PARAMETERS = $(shell grep -- '^-G' rtl/iocb_full.f)
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique --quiet
 TEST_TIMEOUT ?= 900
 
-.PHONY: all lint elab test model clean FORCE
+.PHONY: all lint elab test model mutants clean FORCE
 
-all: lint test elab
+all: lint test elab mutants
 
 # LINT
 LINT_TARGETS := $(addprefix lint-verilator-,$(BUILDS)) lint-verilator-asap7 \
@@ -104,6 +104,13 @@ $(BUILD_DIR)/sim/%/sim: FORCE
 
 test: $(addprefix test-,$(TEST_NAMES))
 	@scripts/test_summary.sh $(TEST_NAMES)
+
+# PLANTED FAULTS
+# Each row of dv/mutants.tsv is applied to its own copy of the tree.
+MUTANT_JOBS ?= 4
+
+mutants:
+	MUTANT_JOBS=$(MUTANT_JOBS) python3 scripts/mutants.py run
 
 # MODEL CHECKING
 model:

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import concurrent.futures
 import os
 import re
 import shutil
@@ -6,7 +7,7 @@ import subprocess
 import sys
 
 USAGE = """usage: scripts/mutants.py draw UNIT COUNT TEST FILE...
-       scripts/mutants.py run [ID...]"""
+       scripts/mutants.py run [ID...]   (MUTANT_JOBS sets the parallel runs)"""
 TABLE = "dv/mutants.tsv"
 HEADER = (
     "# Deliberate one-line faults, planted only in copies of the RTL to check\n"
@@ -108,63 +109,70 @@ def draw(unit, count, test, files):
     print("added %d rows for %s" % (len(picked), unit))
 
 
-def run(ids):
-    rows = [row for row in read_table() if not ids or row[0] in ids]
-    killed = survived = broken = 0
-    equivalent = 0
-    for row in rows:
-        ident, unit, kind, path, number, test, old, new = row[:8]
-        if len(row) > 8 and row[8].startswith("equivalent"):
-            print("EQUIV    %s %s %s:%s (%s)" % (ident, unit, path, number, row[8]))
-            equivalent += 1
-            continue
-        copy = "build/mutants/" + ident
-        shutil.rmtree(copy, ignore_errors=True)
-        os.makedirs(copy)
-        for item in ("Makefile", "rtl", "dv", "scripts"):
-            if os.path.isdir(item):
-                shutil.copytree(item, os.path.join(copy, item))
-            else:
-                shutil.copy(item, copy)
-        lines = open(os.path.join(copy, path)).read().split("\n")
-        if lines[int(number) - 1] != old:
-            print("GONE     %s %s:%s (line changed, row may leave the table)" % (ident, path, number))
-            broken += 1
-            continue
-        lines[int(number) - 1] = new
-        open(os.path.join(copy, path), "w").write("\n".join(lines))
-        result = subprocess.run(
-            ["make", "-s", "-C", copy, "test-" + test, "TEST_TIMEOUT=600"],
-            capture_output=True,
-            text=True,
-        )
-        outcome_file = os.path.join(copy, "build/tests/%s.result" % test)
-        outcome = open(outcome_file).read().strip() if os.path.exists(outcome_file) else "MISSING"
-        log = os.path.join(copy, "build/tests/%s.log" % test)
-        log_text = open(log).read() if os.path.exists(log) else ""
-        if "no simulation binary" in log_text or outcome == "MISSING":
-            status = "NOBUILD"
-            broken += 1
-        elif "timed out" in result.stdout:
-            status = "TIMEOUT"
-            survived += 1
-        elif outcome in ("FAIL", "KNOWN"):
-            status = "KILLED"
-            killed += 1
+def run_one(row):
+    ident, unit, kind, path, number, test, old, new = row[:8]
+    copy = "build/mutants/" + ident
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("Makefile", "rtl", "dv", "scripts"):
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(copy, item))
         else:
-            status = "SURVIVED"
-            survived += 1
-        print("%-8s %s %s %s:%s by %s" % (status, ident, unit, path, number, test))
-        if status == "KILLED":
-            shutil.rmtree(copy, ignore_errors=True)
-    print("%d killed, %d survived, %d equivalent, %d not run" % (killed, survived, equivalent, broken))
-    return 1 if survived or broken else 0
+            shutil.copy(item, copy)
+    lines = open(os.path.join(copy, path)).read().split("\n")
+    if lines[int(number) - 1] != old:
+        return "GONE", "line changed, row may leave the table"
+    lines[int(number) - 1] = new
+    open(os.path.join(copy, path), "w").write("\n".join(lines))
+    result = subprocess.run(
+        ["make", "-s", "-C", copy, "test-" + test, "TEST_TIMEOUT=600"],
+        capture_output=True,
+        text=True,
+    )
+    outcome_file = os.path.join(copy, "build/tests/%s.result" % test)
+    outcome = open(outcome_file).read().strip() if os.path.exists(outcome_file) else "MISSING"
+    log = os.path.join(copy, "build/tests/%s.log" % test)
+    log_text = open(log).read() if os.path.exists(log) else ""
+    if "no simulation binary" in log_text or outcome == "MISSING":
+        return "NOBUILD", "see " + copy
+    if "timed out" in result.stdout:
+        return "TIMEOUT", "a wall-clock time-out is no kill"
+    if outcome in ("FAIL", "KNOWN"):
+        shutil.rmtree(copy, ignore_errors=True)
+        return "KILLED", "by " + test
+    return "SURVIVED", test + " passes"
+
+
+def run(ids, jobs):
+    rows = [row for row in read_table() if not ids or row[0] in ids]
+    counts = {}
+    active = []
+    for row in rows:
+        if len(row) > 8 and row[8].startswith("equivalent"):
+            print("EQUIV    %s %s %s:%s" % (row[0], row[1], row[3], row[4]))
+            counts["EQUIV"] = counts.get("EQUIV", 0) + 1
+        else:
+            active.append(row)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, (status, note) in zip(active, pool.map(run_one, active)):
+            print("%-8s %s %s %s:%s (%s)" % (status, row[0], row[1], row[3], row[4], note))
+            counts[status] = counts.get(status, 0) + 1
+    print(
+        "%d killed, %d survived, %d equivalent, %d not run"
+        % (
+            counts.get("KILLED", 0),
+            counts.get("SURVIVED", 0) + counts.get("TIMEOUT", 0),
+            counts.get("EQUIV", 0),
+            counts.get("NOBUILD", 0) + counts.get("GONE", 0),
+        )
+    )
+    return 0 if counts.get("KILLED", 0) + counts.get("EQUIV", 0) == len(rows) else 1
 
 
 if __name__ == "__main__":
     if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5:])
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(run(sys.argv[2:]))
+        sys.exit(run(sys.argv[2:], int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))))
     else:
         sys.exit(USAGE)
