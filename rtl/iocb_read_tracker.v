@@ -3,8 +3,7 @@ module iocb_read_tracker #(
     parameter ADDR_WIDTH = 48,
     parameter DATA_WIDTH = 512,
     parameter WRITE_TRACKERS = 128,
-    parameter READ_TRACKERS = 256,
-    parameter R_BURSTS = 256
+    parameter READ_TRACKERS = 256
 ) (
     clk,
     rst_n,
@@ -218,15 +217,15 @@ module iocb_read_tracker #(
       .GROUP(PICK_GROUP)
   ) u_free_picker (
       .request(available_reg),
-      .grant(available_grant),
-      .valid(available_any)
+      .grant  (available_grant),
+      .valid  (available_any)
   );
 
   iocb_onehot_encoder #(
       .N(READ_TRACKERS)
   ) u_free_encoder (
       .onehot(available_grant),
-      .index(available_index)
+      .index (available_index)
   );
 
   assign head_load = ~head_valid_reg | rt_alloc_valid;
@@ -240,7 +239,7 @@ module iocb_read_tracker #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      available_reg <= {READ_TRACKERS{1'b1}};
+      available_reg  <= {READ_TRACKERS{1'b1}};
       head_valid_reg <= 1'b0;
       head_index_reg <= {RT_INDEX_WIDTH{1'b0}};
     end else begin
@@ -262,10 +261,10 @@ module iocb_read_tracker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_valid_reg <= 1'b0;
-      commit_line_reg <= {LINE_ADDR_WIDTH{1'b0}};
+      commit_line_reg  <= {LINE_ADDR_WIDTH{1'b0}};
     end else begin
       commit_valid_reg <= wt_commit_valid;
-      commit_line_reg <= wt_commit_line;
+      commit_line_reg  <= wt_commit_line;
     end
   end
 
@@ -279,14 +278,13 @@ module iocb_read_tracker #(
   wire bypass_load;
   wire device_turn;
 
-  assign rreq_free = ~rreq_valid_reg | m_rreq_ready;
-  assign rreq_sent = rreq_valid_reg & m_rreq_ready;
+  assign rreq_free   = ~rreq_valid_reg | m_rreq_ready;
+  assign rreq_sent   = rreq_valid_reg & m_rreq_ready;
   assign device_turn = dev_go_valid & ~dev_go_write;
-  assign pick_load = rreq_free & pick_valid;
+  assign pick_load   = rreq_free & pick_valid;
   assign bypass_load = rreq_free & ~pick_valid & alloc_can_send;
 
   // TRACKERS
-
   genvar tracker;
   generate
     for (tracker = 0; tracker < READ_TRACKERS; tracker = tracker + 1) begin : g_tracker
@@ -351,7 +349,7 @@ module iocb_read_tracker #(
   endgenerate
 
   // REQUEST PICK
-  // Round robin: the lowest request above the last pick, else the lowest.
+  // Round robin from the last pick
   reg [READ_TRACKERS-1:0] above_last_reg;
   wire [READ_TRACKERS-1:0] upper_grant;
   wire [READ_TRACKERS-1:0] lower_grant;
@@ -363,8 +361,8 @@ module iocb_read_tracker #(
       .GROUP(PICK_GROUP)
   ) u_upper_picker (
       .request(request & above_last_reg),
-      .grant(upper_grant),
-      .valid(upper_valid)
+      .grant  (upper_grant),
+      .valid  (upper_valid)
   );
 
   iocb_priority_picker #(
@@ -372,8 +370,8 @@ module iocb_read_tracker #(
       .GROUP(PICK_GROUP)
   ) u_lower_picker (
       .request(request),
-      .grant(lower_grant),
-      .valid(pick_valid)
+      .grant  (lower_grant),
+      .valid  (pick_valid)
   );
 
   assign pick_grant = upper_valid ? upper_grant : lower_grant;
@@ -382,7 +380,7 @@ module iocb_read_tracker #(
       .N(READ_TRACKERS)
   ) u_pick_encoder (
       .onehot(pick_grant),
-      .index(pick_index)
+      .index (pick_index)
   );
 
   always @(posedge clk) begin
@@ -493,8 +491,7 @@ module iocb_read_tracker #(
   end
 
   // READ DATA RAM
-  // One bank per AXI beat of the line, each one tracker deep, so a line is
-  // written whole and any one beat is read per cycle.
+  // One bank per AXI beat of the line, so that a line is written whole
   wire rdat_write;
   wire [BEATS_PER_LINE*DATA_WIDTH-1:0] bank_data_flat;
   reg [BEAT_INDEX_WIDTH-1:0] read_beat_reg;
@@ -523,7 +520,7 @@ module iocb_read_tracker #(
     end
   endgenerate
 
-  // Lines without data (clean, invalidate, timeout) read as zero.
+  // Zero for lines without data
   always @(posedge clk) begin
     read_beat_reg <= rdata_read_beat;
     read_zero_reg <= zero_data[rdata_read_index];
@@ -549,15 +546,15 @@ module iocb_read_tracker #(
       .GROUP(PICK_GROUP)
   ) u_report_picker (
       .request(err_read | err_poison | err_timeout),
-      .grant(report_grant),
-      .valid(report_any)
+      .grant  (report_grant),
+      .valid  (report_any)
   );
 
   iocb_onehot_encoder #(
       .N(READ_TRACKERS)
   ) u_report_encoder (
       .onehot(report_grant),
-      .index(report_index)
+      .index (report_index)
   );
 
   assign report_is_read = |(report_grant & err_read);
@@ -569,7 +566,7 @@ module iocb_read_tracker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
-      err_type_reg <= IOCB_ERR_READ;
+      err_type_reg  <= IOCB_ERR_READ;
       err_index_reg <= {RT_INDEX_WIDTH{1'b0}};
     end else begin
       err_valid_reg <= report_any;

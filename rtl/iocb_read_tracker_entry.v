@@ -193,6 +193,7 @@ module iocb_read_tracker_entry #(
   assign alloc_kind = (alloc_opcode == IOCB_AXOP_CLEAN) ? KIND_CLEAN :
       (alloc_opcode == IOCB_AXOP_INVALIDATE) ? KIND_INVALIDATE : KIND_READ;
 
+  assign busy = state_reg != STATE_FREE;
   assign passed_now = passed_reg | order_point;
   assign order_event = busy & ~passed_reg & order_point;
   assign commit_hit = commit_valid & (line_reg == commit_line);
@@ -227,8 +228,7 @@ module iocb_read_tracker_entry #(
     endcase
   end
 
-  // Device accesses wait for their turn, and clean and invalidate for the
-  // ordering point. A snapshot read goes as soon as same-line writes are done.
+  // Send conditions
   assign gate = may_issue & (device_reg ? (device_go & passed_now) :
       ((kind_reg == KIND_READ) | passed_now));
 
@@ -256,7 +256,7 @@ module iocb_read_tracker_entry #(
     // Watch and replay
     if (order_event) begin
       watched_next = 1'b0;
-      marked_next = 1'b0;
+      marked_next  = 1'b0;
       if (watched_reg & (marked_reg | mark_now)) begin
         replay_next = 1'b1;
       end
@@ -293,9 +293,9 @@ module iocb_read_tracker_entry #(
 
     // Answer
     if (keep_answer) begin
-      resp_next = answer_resp;
+      resp_next   = answer_resp;
       poison_next = dat_valid & dat_poison;
-      zero_next = ~dat_valid | (kind_reg != KIND_READ);
+      zero_next   = ~dat_valid | (kind_reg != KIND_READ);
     end
 
     // Transitions
@@ -355,7 +355,7 @@ module iocb_read_tracker_entry #(
 
     // Errors are logged once per line, from the answer that the line keeps.
     if (ready_next & ~ready_reg & ~timed_out_next) begin
-      err_read_next = resp_next != IOCB_RESP_OKAY;
+      err_read_next   = resp_next != IOCB_RESP_OKAY;
       err_poison_next = poison_next;
     end
   end
@@ -419,7 +419,6 @@ module iocb_read_tracker_entry #(
   end
 
   // OUTPUTS
-  assign busy = state_reg != STATE_FREE;
   assign request = (state_reg == STATE_WAIT) & gate;
   assign request_opcode = opcode;
   assign request_attr[IOCB_ATTR_NOSNOOP_BIT] = nosnoop_reg;

@@ -133,7 +133,7 @@ module iocb_resp_rob_bresp #(
       .N(B_BURSTS)
   ) u_send_encoder (
       .onehot(send_grant),
-      .index(send_index)
+      .index (send_index)
   );
 
   always @* begin
@@ -173,8 +173,9 @@ module iocb_resp_rob_bresp #(
       assign alloc_hit = alloc & (free_index == ENTRY_INDEX);
       assign write_hit = wt_bdone_valid & (wt_bdone_bidx == ENTRY_INDEX);
       assign barrier_hit = bar_bdone_valid & (bar_bdone_bidx == ENTRY_INDEX);
-      assign lines_done = {{(LINE_COUNT_WIDTH - 2) {1'b0}}, write_hit & barrier_hit,
-                           write_hit ^ barrier_hit};
+      assign lines_done = {
+        {(LINE_COUNT_WIDTH - 2) {1'b0}}, write_hit & barrier_hit, write_hit ^ barrier_hit
+      };
 
       assign merged_resp = worst_resp(resp_reg, wt_bdone_resp);
       assign id_hit[entry] = valid_reg & tail_reg & (id_reg == s_bburst_id);

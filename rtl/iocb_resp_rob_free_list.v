@@ -37,20 +37,19 @@ module iocb_resp_rob_free_list #(
       .GROUP(PICK_GROUP)
   ) u_picker (
       .request(available_reg),
-      .grant(pick_grant),
-      .valid(pick_valid)
+      .grant  (pick_grant),
+      .valid  (pick_valid)
   );
 
   iocb_onehot_encoder #(
       .N(ENTRIES)
   ) u_encoder (
       .onehot(pick_grant),
-      .index(pick_index)
+      .index (pick_index)
   );
 
   assign head_load = ~head_valid_reg | take;
 
-  // An entry released in cycle t can be the head from t + 2.
   always @* begin
     available_next = available_reg;
     if (release_valid) begin
@@ -63,7 +62,7 @@ module iocb_resp_rob_free_list #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      available_reg <= {ENTRIES{1'b1}};
+      available_reg  <= {ENTRIES{1'b1}};
       head_valid_reg <= 1'b0;
       head_index_reg <= {INDEX_WIDTH{1'b0}};
     end else begin

@@ -190,13 +190,13 @@ module iocb_resp_rob_rbeat #(
   assign poisoned_resp = worst_resp(merged_resp, IOCB_RESP_SLVERR);
 
   always @* begin
-    beat_resp = resp_reg;
+    beat_resp   = resp_reg;
     beat_poison = 1'b0;
     if (~local_reg) begin
       if (line_poison & cfg_poison_slverr) begin
         beat_resp = poisoned_resp;
       end else begin
-        beat_resp = merged_resp;
+        beat_resp   = merged_resp;
         beat_poison = line_poison & (line_resp == IOCB_RESP_OKAY);
       end
     end
@@ -301,8 +301,14 @@ module iocb_resp_rob_rbeat #(
       .rst_n(rst_n),
       .s_valid(out_valid_reg),
       .s_ready(out_ready),
-      .s_data({out_burst_reg, out_id_reg, out_resp_reg, out_poison_reg, out_last_reg,
-               rdata_read_data & {DATA_WIDTH{~out_zero_reg}}}),
+      .s_data({
+        out_burst_reg,
+        out_id_reg,
+        out_resp_reg,
+        out_poison_reg,
+        out_last_reg,
+        rdata_read_data & {DATA_WIDTH{~out_zero_reg}}
+      }),
       .m_valid(m_r_valid),
       .m_ready(m_r_ready),
       .m_data({retire_burst, m_r_id, m_r_resp, m_r_poison, m_r_last, m_r_data}),

@@ -96,13 +96,13 @@ module iocb_resp_rob_rlist #(
   wire [R_BURSTS-1:0] burst_head;
   wire [R_BURSTS-1:0] burst_started;
   wire [R_BURSTS-1:0] burst_local;
-  wire [R_BURSTS-1:0] burst_pred_valid;
-  wire [R_BURSTS*R_INDEX_WIDTH-1:0] burst_pred_flat;
+  wire [R_BURSTS-1:0] burst_older_valid;
+  wire [R_BURSTS*R_INDEX_WIDTH-1:0] burst_older_flat;
   wire [R_BURSTS-1:0] burst_any_line;
   wire [R_BURSTS*RT_INDEX_WIDTH-1:0] burst_last_flat;
   wire [R_BURSTS*RT_INDEX_WIDTH-1:0] burst_first_flat;
-  wire [R_BURSTS-1:0] burst_pred_first_valid;
-  wire [R_BURSTS*RT_INDEX_WIDTH-1:0] burst_pred_first_flat;
+  wire [R_BURSTS-1:0] burst_older_first_valid;
+  wire [R_BURSTS*RT_INDEX_WIDTH-1:0] burst_older_first_flat;
   wire [R_BURSTS-1:0] id_hit;
   wire [R_BURSTS-1:0] first_line_hit;
   wire [R_BURSTS-1:0] event_hit;
@@ -115,15 +115,15 @@ module iocb_resp_rob_rlist #(
   wire [READ_TRACKERS*R_INDEX_WIDTH-1:0] owner_flat;
 
   // PICK STAGES
-  reg p1_valid_reg;
-  reg p1_local_reg;
-  reg [RT_INDEX_WIDTH-1:0] p1_tracker_reg;
-  reg [R_INDEX_WIDTH-1:0] p1_local_burst_reg;
-  reg p2_valid_reg;
-  reg p2_local_reg;
-  reg [RT_INDEX_WIDTH-1:0] p2_tracker_reg;
-  reg [R_INDEX_WIDTH-1:0] p2_burst_reg;
-  reg [R_INDEX_WIDTH-1:0] p1_burst;
+  reg picked_valid_reg;
+  reg picked_local_reg;
+  reg [RT_INDEX_WIDTH-1:0] picked_tracker_reg;
+  reg [R_INDEX_WIDTH-1:0] picked_local_burst_reg;
+  reg fetched_valid_reg;
+  reg fetched_local_reg;
+  reg [RT_INDEX_WIDTH-1:0] fetched_tracker_reg;
+  reg [R_INDEX_WIDTH-1:0] fetched_burst_reg;
+  reg [R_INDEX_WIDTH-1:0] picked_burst;
   wire event_valid;
   wire [READ_TRACKERS-1:0] line_grant_taken;
   wire [R_BURSTS-1:0] local_grant_taken;
@@ -133,9 +133,9 @@ module iocb_resp_rob_rlist #(
   wire [R_INDEX_WIDTH-1:0] free_index;
   wire burst_alloc;
   wire alloc_head;
-  wire [R_INDEX_WIDTH-1:0] alloc_pred;
-  reg alloc_pred_first_valid;
-  reg [RT_INDEX_WIDTH-1:0] alloc_pred_first;
+  wire [R_INDEX_WIDTH-1:0] alloc_older;
+  reg alloc_older_first_valid;
+  reg [RT_INDEX_WIDTH-1:0] alloc_older_first;
   integer select;
 
   assign burst_alloc = s_rburst_valid & free_valid;
@@ -156,9 +156,9 @@ module iocb_resp_rob_rlist #(
 
   iocb_onehot_encoder #(
       .N(R_BURSTS)
-  ) u_pred_encoder (
+  ) u_older_encoder (
       .onehot(id_hit),
-      .index(alloc_pred)
+      .index (alloc_older)
   );
 
   // A burst may start once the older burst of its ID has started, because R
@@ -168,10 +168,10 @@ module iocb_resp_rob_rlist #(
   // The first line of the older burst may be allocated in this very cycle,
   // which is the usual case for back-to-back bursts of one ID.
   always @* begin
-    alloc_pred_first_valid = |(id_hit & (burst_any_line | first_line_hit));
-    alloc_pred_first = {RT_INDEX_WIDTH{1'b0}};
+    alloc_older_first_valid = |(id_hit & (burst_any_line | first_line_hit));
+    alloc_older_first = {RT_INDEX_WIDTH{1'b0}};
     for (select = 0; select < R_BURSTS; select = select + 1) begin
-      alloc_pred_first = alloc_pred_first |
+      alloc_older_first = alloc_older_first |
           (burst_first_flat[select*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] &
            {RT_INDEX_WIDTH{id_hit[select] & burst_any_line[select]}}) |
           (rt_alloc_index & {RT_INDEX_WIDTH{id_hit[select] & first_line_hit[select]}});
@@ -180,31 +180,32 @@ module iocb_resp_rob_rlist #(
 
   // LINE ALLOCATION
   wire alloc_burst_head;
-  wire alloc_burst_pred_valid;
-  wire [R_INDEX_WIDTH-1:0] alloc_burst_pred;
+  wire alloc_burst_older_valid;
+  wire [R_INDEX_WIDTH-1:0] alloc_burst_older;
   wire alloc_burst_any_line;
   wire [RT_INDEX_WIDTH-1:0] alloc_burst_last;
-  wire alloc_burst_pred_first_valid;
-  wire [RT_INDEX_WIDTH-1:0] alloc_burst_pred_first;
+  wire alloc_burst_older_first_valid;
+  wire [RT_INDEX_WIDTH-1:0] alloc_burst_older_first;
   wire alloc_first_line;
   wire alloc_line_head;
   wire follow_valid;
 
   assign alloc_burst_head = burst_head[rt_alloc_rbidx];
-  assign alloc_burst_pred_valid = burst_pred_valid[rt_alloc_rbidx];
-  assign alloc_burst_pred = burst_pred_flat[rt_alloc_rbidx*R_INDEX_WIDTH+:R_INDEX_WIDTH];
+  assign alloc_burst_older_valid = burst_older_valid[rt_alloc_rbidx];
+  assign alloc_burst_older = burst_older_flat[rt_alloc_rbidx*R_INDEX_WIDTH+:R_INDEX_WIDTH];
   assign alloc_burst_any_line = burst_any_line[rt_alloc_rbidx];
   assign alloc_burst_last = burst_last_flat[rt_alloc_rbidx*RT_INDEX_WIDTH+:RT_INDEX_WIDTH];
-  assign alloc_burst_pred_first_valid = burst_pred_first_valid[rt_alloc_rbidx];
-  assign alloc_burst_pred_first = burst_pred_first_flat[rt_alloc_rbidx*RT_INDEX_WIDTH+:RT_INDEX_WIDTH];
+  assign alloc_burst_older_first_valid = burst_older_first_valid[rt_alloc_rbidx];
+  assign alloc_burst_older_first = burst_older_first_flat[rt_alloc_rbidx*RT_INDEX_WIDTH+:RT_INDEX_WIDTH];
 
   assign alloc_first_line = ~alloc_burst_any_line;
+
   // A line pick in stage one starts the bursts that wait for that line at
   // once, so one ID can start a burst every cycle.
-  assign follow_valid = p1_valid_reg & ~p1_local_reg;
+  assign follow_valid = picked_valid_reg & ~picked_local_reg;
   assign alloc_line_head = alloc_burst_head |
-      (event_valid & alloc_burst_pred_valid & (alloc_burst_pred == p1_burst)) |
-      (follow_valid & alloc_burst_pred_first_valid & (alloc_burst_pred_first == p1_tracker_reg));
+      (event_valid & alloc_burst_older_valid & (alloc_burst_older == picked_burst)) |
+      (follow_valid & alloc_burst_older_first_valid & (alloc_burst_older_first == picked_tracker_reg));
 
   // BURSTS
   genvar burst;
@@ -217,26 +218,26 @@ module iocb_resp_rob_rlist #(
       reg head_reg;  // older burst of its ID has started
       reg started_reg;
       reg local_reg;  // local error, no lines
-      reg pred_valid_reg;
-      reg [R_INDEX_WIDTH-1:0] pred_reg;
+      reg older_valid_reg;
+      reg [R_INDEX_WIDTH-1:0] older_reg;
       reg any_line_reg;
       reg [RT_INDEX_WIDTH-1:0] last_reg;
       reg [RT_INDEX_WIDTH-1:0] first_reg;
-      reg pred_first_valid_reg;  // first line of the older burst is known
-      reg [RT_INDEX_WIDTH-1:0] pred_first_reg;
+      reg older_first_valid_reg;  // first line of the older burst is known
+      reg [RT_INDEX_WIDTH-1:0] older_first_reg;
       wire alloc_hit;
       wire line_hit;
-      wire pred_event;
-      wire pred_first_hit;
+      wire older_event;
+      wire older_first_hit;
 
       assign alloc_hit = burst_alloc & (free_index == BURST_INDEX);
       assign line_hit = rt_alloc_valid & (rt_alloc_rbidx == BURST_INDEX);
-      assign pred_event = event_valid & pred_valid_reg & (pred_reg == p1_burst);
-      assign pred_first_hit = rt_alloc_valid & alloc_first_line & pred_valid_reg &
-          (pred_reg == rt_alloc_rbidx);
+      assign older_event = event_valid & older_valid_reg & (older_reg == picked_burst);
+      assign older_first_hit = rt_alloc_valid & alloc_first_line & older_valid_reg &
+          (older_reg == rt_alloc_rbidx);
       assign id_hit[burst] = valid_reg & tail_reg & (id_reg == s_rburst_id);
       assign first_line_hit[burst] = line_hit & ~any_line_reg;
-      assign event_hit[burst] = event_valid & (p1_burst == BURST_INDEX);
+      assign event_hit[burst] = event_valid & (picked_burst == BURST_INDEX);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -244,35 +245,35 @@ module iocb_resp_rob_rlist #(
           tail_reg <= 1'b0;
           head_reg <= 1'b0;
           started_reg <= 1'b0;
-          pred_valid_reg <= 1'b0;
+          older_valid_reg <= 1'b0;
           any_line_reg <= 1'b0;
-          pred_first_valid_reg <= 1'b0;
+          older_first_valid_reg <= 1'b0;
         end else if (alloc_hit) begin
           valid_reg <= 1'b1;
           tail_reg <= 1'b1;
           head_reg <= alloc_head;
           started_reg <= 1'b0;
-          pred_valid_reg <= ~alloc_head;
+          older_valid_reg <= ~alloc_head;
           any_line_reg <= 1'b0;
-          pred_first_valid_reg <= alloc_pred_first_valid;
+          older_first_valid_reg <= alloc_older_first_valid;
         end else if (done_valid & (done_burst == BURST_INDEX)) begin
           valid_reg <= 1'b0;
           tail_reg <= 1'b0;
           head_reg <= 1'b0;
-          pred_valid_reg <= 1'b0;
+          older_valid_reg <= 1'b0;
         end else begin
           if (burst_alloc & id_hit[burst]) begin
             tail_reg <= 1'b0;
           end
-          if (pred_event) begin
+          if (older_event) begin
             head_reg <= 1'b1;
-            pred_valid_reg <= 1'b0;
+            older_valid_reg <= 1'b0;
           end
           if (local_grant_taken[burst] | event_hit[burst]) begin
             started_reg <= 1'b1;
           end
-          if (pred_first_hit) begin
-            pred_first_valid_reg <= 1'b1;
+          if (older_first_hit) begin
+            older_first_valid_reg <= 1'b1;
           end
           if (line_hit) begin
             any_line_reg <= 1'b1;
@@ -284,15 +285,15 @@ module iocb_resp_rob_rlist #(
         if (!rst_n) begin
           id_reg <= {ID_WIDTH{1'b0}};
           local_reg <= 1'b0;
-          pred_reg <= {R_INDEX_WIDTH{1'b0}};
+          older_reg <= {R_INDEX_WIDTH{1'b0}};
           last_reg <= {RT_INDEX_WIDTH{1'b0}};
           first_reg <= {RT_INDEX_WIDTH{1'b0}};
-          pred_first_reg <= {RT_INDEX_WIDTH{1'b0}};
+          older_first_reg <= {RT_INDEX_WIDTH{1'b0}};
         end else if (alloc_hit) begin
           id_reg <= s_rburst_id;
           local_reg <= s_rburst_lines == {LINE_COUNT_WIDTH{1'b0}};
-          pred_reg <= alloc_pred;
-          pred_first_reg <= alloc_pred_first;
+          older_reg <= alloc_older;
+          older_first_reg <= alloc_older_first;
         end else begin
           if (line_hit) begin
             last_reg <= rt_alloc_index;
@@ -300,8 +301,8 @@ module iocb_resp_rob_rlist #(
           if (line_hit & ~any_line_reg) begin
             first_reg <= rt_alloc_index;
           end
-          if (pred_first_hit) begin
-            pred_first_reg <= rt_alloc_index;
+          if (older_first_hit) begin
+            older_first_reg <= rt_alloc_index;
           end
         end
       end
@@ -310,13 +311,13 @@ module iocb_resp_rob_rlist #(
       assign burst_head[burst] = head_reg;
       assign burst_started[burst] = started_reg;
       assign burst_local[burst] = local_reg;
-      assign burst_pred_valid[burst] = pred_valid_reg;
-      assign burst_pred_flat[burst*R_INDEX_WIDTH+:R_INDEX_WIDTH] = pred_reg;
+      assign burst_older_valid[burst] = older_valid_reg;
+      assign burst_older_flat[burst*R_INDEX_WIDTH+:R_INDEX_WIDTH] = older_reg;
       assign burst_any_line[burst] = any_line_reg;
       assign burst_last_flat[burst*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] = last_reg;
       assign burst_first_flat[burst*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] = first_reg;
-      assign burst_pred_first_valid[burst] = pred_first_valid_reg;
-      assign burst_pred_first_flat[burst*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] = pred_first_reg;
+      assign burst_older_first_valid[burst] = older_first_valid_reg;
+      assign burst_older_first_flat[burst*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] = older_first_reg;
     end
   endgenerate
 
@@ -342,22 +343,21 @@ module iocb_resp_rob_rlist #(
       // such a tracker comes back only as the line now linked, and its own
       // allocation then clears the link.
       assign alloc_hit = rt_alloc_valid & (rt_alloc_index == TRACKER_INDEX);
-      assign link_hit = rt_alloc_valid & alloc_burst_any_line &
-          (alloc_burst_last == TRACKER_INDEX);
-      assign wait_event = event_valid & wait_valid_reg & (wait_burst_reg == p1_burst);
-      assign follow_now[tracker] = follow_valid & follow_valid_reg & (follow_reg == p1_tracker_reg);
+      assign link_hit = rt_alloc_valid & alloc_burst_any_line & (alloc_burst_last == TRACKER_INDEX);
+      assign wait_event = event_valid & wait_valid_reg & (wait_burst_reg == picked_burst);
+      assign follow_now[tracker] = follow_valid & follow_valid_reg & (follow_reg == picked_tracker_reg);
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          next_valid_reg <= 1'b0;
-          head_first_reg <= 1'b0;
-          wait_valid_reg <= 1'b0;
+          next_valid_reg   <= 1'b0;
+          head_first_reg   <= 1'b0;
+          wait_valid_reg   <= 1'b0;
           follow_valid_reg <= 1'b0;
         end else if (alloc_hit) begin
-          next_valid_reg <= 1'b0;
-          head_first_reg <= alloc_first_line & alloc_line_head;
-          wait_valid_reg <= alloc_first_line & ~alloc_line_head;
-          follow_valid_reg <= alloc_first_line & ~alloc_line_head & alloc_burst_pred_first_valid;
+          next_valid_reg   <= 1'b0;
+          head_first_reg   <= alloc_first_line & alloc_line_head;
+          wait_valid_reg   <= alloc_first_line & ~alloc_line_head;
+          follow_valid_reg <= alloc_first_line & ~alloc_line_head & alloc_burst_older_first_valid;
         end else begin
           if (link_hit) begin
             next_valid_reg <= 1'b1;
@@ -368,7 +368,7 @@ module iocb_resp_rob_rlist #(
             head_first_reg <= 1'b1;
           end
           if (wait_event | follow_now[tracker]) begin
-            wait_valid_reg <= 1'b0;
+            wait_valid_reg   <= 1'b0;
             follow_valid_reg <= 1'b0;
           end
         end
@@ -382,8 +382,8 @@ module iocb_resp_rob_rlist #(
           follow_reg <= {RT_INDEX_WIDTH{1'b0}};
         end else if (alloc_hit) begin
           owner_reg <= rt_alloc_rbidx;
-          wait_burst_reg <= alloc_burst_pred;
-          follow_reg <= alloc_burst_pred_first;
+          wait_burst_reg <= alloc_burst_older;
+          follow_reg <= alloc_burst_older_first;
         end else if (link_hit) begin
           next_reg <= rt_alloc_index;
         end
@@ -397,9 +397,7 @@ module iocb_resp_rob_rlist #(
   endgenerate
 
   // START PICK
-  // Candidates are the ready first lines of bursts that may start, and local
-  // error bursts, which have no lines. Line candidates take turns from a
-  // pointer, and the two kinds alternate when both wait.
+  // Ready first lines and local errors, alternating when both wait
   reg [READ_TRACKERS-1:0] above_last_reg;
   reg prefer_local_reg;
   wire [STAGE_COUNT_WIDTH-1:0] stage_count;
@@ -425,8 +423,8 @@ module iocb_resp_rob_rlist #(
       .GROUP(PICK_GROUP)
   ) u_upper_picker (
       .request(line_candidate & above_last_reg),
-      .grant(upper_grant),
-      .valid(upper_valid)
+      .grant  (upper_grant),
+      .valid  (upper_valid)
   );
 
   iocb_priority_picker #(
@@ -434,8 +432,8 @@ module iocb_resp_rob_rlist #(
       .GROUP(PICK_GROUP)
   ) u_lower_picker (
       .request(line_candidate),
-      .grant(lower_grant),
-      .valid(line_any)
+      .grant  (lower_grant),
+      .valid  (line_any)
   );
 
   assign line_grant = upper_valid ? upper_grant : lower_grant;
@@ -444,7 +442,7 @@ module iocb_resp_rob_rlist #(
       .N(READ_TRACKERS)
   ) u_line_encoder (
       .onehot(line_grant),
-      .index(line_index)
+      .index (line_index)
   );
 
   iocb_priority_picker #(
@@ -452,19 +450,19 @@ module iocb_resp_rob_rlist #(
       .GROUP(PICK_GROUP)
   ) u_local_picker (
       .request(burst_valid & burst_head & ~burst_started & burst_local),
-      .grant(local_grant),
-      .valid(local_any)
+      .grant  (local_grant),
+      .valid  (local_any)
   );
 
   iocb_onehot_encoder #(
       .N(R_BURSTS)
   ) u_local_encoder (
       .onehot(local_grant),
-      .index(local_index)
+      .index (local_index)
   );
 
-  assign stage_room = stage_ready & ({{(STAGE_COUNT_WIDTH - 1) {1'b0}}, p1_valid_reg} +
-      {{(STAGE_COUNT_WIDTH - 1) {1'b0}}, p2_valid_reg} + stage_count) < STAGE_LIMIT;
+  assign stage_room = stage_ready & ({{(STAGE_COUNT_WIDTH - 1) {1'b0}}, picked_valid_reg} +
+      {{(STAGE_COUNT_WIDTH - 1) {1'b0}}, fetched_valid_reg} + stage_count) < STAGE_LIMIT;
   assign pick = stage_room & (line_any | local_any);
   assign pick_local = local_any & (~line_any | prefer_local_reg);
   assign line_grant_taken = line_grant & {READ_TRACKERS{pick & ~pick_local}};
@@ -472,7 +470,7 @@ module iocb_resp_rob_rlist #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      above_last_reg <= {READ_TRACKERS{1'b1}};
+      above_last_reg   <= {READ_TRACKERS{1'b1}};
       prefer_local_reg <= 1'b0;
     end else if (pick) begin
       prefer_local_reg <= ~pick_local;
@@ -483,30 +481,29 @@ module iocb_resp_rob_rlist #(
   end
 
   // STAGE ONE
-  // The burst of a picked line is looked up here, and its pick is made known
-  // to the younger bursts of its ID and to their first lines.
-  reg [R_INDEX_WIDTH-1:0] p1_owner;
+  // Burst lookup and pick event
+  reg [R_INDEX_WIDTH-1:0] picked_owner;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      p1_valid_reg <= 1'b0;
-      p1_local_reg <= 1'b0;
-      p1_tracker_reg <= {RT_INDEX_WIDTH{1'b0}};
-      p1_local_burst_reg <= {R_INDEX_WIDTH{1'b0}};
+      picked_valid_reg <= 1'b0;
+      picked_local_reg <= 1'b0;
+      picked_tracker_reg <= {RT_INDEX_WIDTH{1'b0}};
+      picked_local_burst_reg <= {R_INDEX_WIDTH{1'b0}};
     end else begin
-      p1_valid_reg <= pick;
-      p1_local_reg <= pick_local;
-      p1_tracker_reg <= line_index;
-      p1_local_burst_reg <= local_index;
+      picked_valid_reg <= pick;
+      picked_local_reg <= pick_local;
+      picked_tracker_reg <= line_index;
+      picked_local_burst_reg <= local_index;
     end
   end
 
   always @* begin
-    p1_owner = owner_flat[p1_tracker_reg*R_INDEX_WIDTH+:R_INDEX_WIDTH];
-    p1_burst = p1_local_reg ? p1_local_burst_reg : p1_owner;
+    picked_owner = owner_flat[picked_tracker_reg*R_INDEX_WIDTH+:R_INDEX_WIDTH];
+    picked_burst = picked_local_reg ? picked_local_burst_reg : picked_owner;
   end
 
-  assign event_valid = p1_valid_reg;
+  assign event_valid = picked_valid_reg;
 
   // BURST FIELDS RAM
   wire [PARAM_WIDTH-1:0] param_read;
@@ -518,43 +515,45 @@ module iocb_resp_rob_rlist #(
       .clk(clk),
       .wr_en(burst_alloc),
       .wr_addr(free_index),
-      .wr_data({s_rburst_resp, s_rburst_burst, s_rburst_size, s_rburst_len, s_rburst_addr, s_rburst_id}),
+      .wr_data({
+        s_rburst_resp, s_rburst_burst, s_rburst_size, s_rburst_len, s_rburst_addr, s_rburst_id
+      }),
       .wr_mask({PARAM_WIDTH{1'b1}}),
-      .rd_en(p1_valid_reg),
-      .rd_addr(p1_burst),
+      .rd_en(picked_valid_reg),
+      .rd_addr(picked_burst),
       .rd_data(param_read)
   );
 
   // STAGE TWO
-  wire [ID_WIDTH-1:0] p2_id;
-  wire [IOCB_PAGE_OFFSET-1:0] p2_addr;
-  wire [IOCB_AXI_LEN_WIDTH-1:0] p2_len;
-  wire [IOCB_AXI_SIZE_WIDTH-1:0] p2_size;
-  wire [IOCB_AXI_BURST_WIDTH-1:0] p2_burst_type;
-  wire [IOCB_AXI_RESP_WIDTH-1:0] p2_resp;
-  wire [IOCB_PAGE_OFFSET-1:0] p2_span;
-  wire [IOCB_PAGE_OFFSET-1:0] p2_size_mask;
+  wire [ID_WIDTH-1:0] fetched_id;
+  wire [IOCB_PAGE_OFFSET-1:0] fetched_addr;
+  wire [IOCB_AXI_LEN_WIDTH-1:0] fetched_len;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] fetched_size;
+  wire [IOCB_AXI_BURST_WIDTH-1:0] fetched_burst_type;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] fetched_resp;
+  wire [IOCB_PAGE_OFFSET-1:0] fetched_span;
+  wire [IOCB_PAGE_OFFSET-1:0] fetched_size_mask;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      p2_valid_reg <= 1'b0;
-      p2_local_reg <= 1'b0;
-      p2_tracker_reg <= {RT_INDEX_WIDTH{1'b0}};
-      p2_burst_reg <= {R_INDEX_WIDTH{1'b0}};
+      fetched_valid_reg   <= 1'b0;
+      fetched_local_reg   <= 1'b0;
+      fetched_tracker_reg <= {RT_INDEX_WIDTH{1'b0}};
+      fetched_burst_reg   <= {R_INDEX_WIDTH{1'b0}};
     end else begin
-      p2_valid_reg <= p1_valid_reg;
-      p2_local_reg <= p1_local_reg;
-      p2_tracker_reg <= p1_tracker_reg;
-      p2_burst_reg <= p1_burst;
+      fetched_valid_reg   <= picked_valid_reg;
+      fetched_local_reg   <= picked_local_reg;
+      fetched_tracker_reg <= picked_tracker_reg;
+      fetched_burst_reg   <= picked_burst;
     end
   end
 
-  assign {p2_resp, p2_burst_type, p2_size, p2_len, p2_addr, p2_id} = param_read;
+  assign {fetched_resp, fetched_burst_type, fetched_size, fetched_len, fetched_addr, fetched_id} = param_read;
 
-  // A WRAP span is (len + 1) << size bytes, and len + 1 is a power of two.
-  assign p2_size_mask = ~({IOCB_PAGE_OFFSET{1'b1}} << p2_size);
-  assign p2_span = ({{(IOCB_PAGE_OFFSET - IOCB_AXI_LEN_WIDTH) {1'b0}}, p2_len} << p2_size) |
-      p2_size_mask;
+  // Wrap mask from (len + 1) << size
+  assign fetched_size_mask = ~({IOCB_PAGE_OFFSET{1'b1}} << fetched_size);
+  assign fetched_span = ({{(IOCB_PAGE_OFFSET - IOCB_AXI_LEN_WIDTH) {1'b0}}, fetched_len} << fetched_size) |
+      fetched_size_mask;
 
   iocb_fifo #(
       .WIDTH(START_WIDTH),
@@ -562,14 +561,34 @@ module iocb_resp_rob_rlist #(
   ) u_start_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(p2_valid_reg),
+      .s_valid(fetched_valid_reg),
       .s_ready(stage_ready),
-      .s_data({p2_burst_reg, p2_tracker_reg, p2_local_reg, p2_id, p2_addr, p2_len, p2_size,
-               p2_burst_type == IOCB_BURST_WRAP, p2_span, p2_resp}),
+      .s_data({
+        fetched_burst_reg,
+        fetched_tracker_reg,
+        fetched_local_reg,
+        fetched_id,
+        fetched_addr,
+        fetched_len,
+        fetched_size,
+        fetched_burst_type == IOCB_BURST_WRAP,
+        fetched_span,
+        fetched_resp
+      }),
       .m_valid(m_start_valid),
       .m_ready(m_start_ready),
-      .m_data({m_start_burst, m_start_tracker, m_start_local, m_start_id, m_start_addr, m_start_len,
-               m_start_size, m_start_wrap, m_start_wrap_mask, m_start_resp}),
+      .m_data({
+        m_start_burst,
+        m_start_tracker,
+        m_start_local,
+        m_start_id,
+        m_start_addr,
+        m_start_len,
+        m_start_size,
+        m_start_wrap,
+        m_start_wrap_mask,
+        m_start_resp
+      }),
       .count(stage_count)
   );
 

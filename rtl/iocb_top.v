@@ -848,8 +848,7 @@ module iocb_top #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
-      .READ_TRACKERS(READ_TRACKERS),
-      .R_BURSTS(R_BURSTS)
+      .READ_TRACKERS(READ_TRACKERS)
   ) u_read_tracker (
       .clk(clk),
       .rst_n(rst_n),

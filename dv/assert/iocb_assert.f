@@ -11,3 +11,6 @@ dv/assert/iocb_order_table_checker.sv
 dv/assert/iocb_fabric_port_checker.sv
 dv/assert/iocb_write_tracker_checker.sv
 dv/assert/iocb_snoop_engine_checker.sv
+dv/assert/iocb_read_tracker_checker.sv
+dv/assert/iocb_read_tracker_entry_checker.sv
+dv/assert/iocb_resp_rob_checker.sv
