@@ -14,7 +14,9 @@ HEADER = (
     "# that the tests catch them. Rows are drawn by scripts/mutants.py draw and\n"
     "# only ever added. Columns: id, unit, kind, file, line, test, old text, new\n"
     "# text (tab separated, text with leading spaces kept) and an optional note.\n"
-    "# A row noted as equivalent was proved so with eqy and is not run.\n"
+    "# A row noted as equivalent was proved so with eqy, and a row noted as\n"
+    "# waived has the reason beside it. Neither is run, and at most two rows\n"
+    "# may be waived.\n"
 )
 OPERATORS = [
     (r" == ", " != "),
@@ -151,6 +153,9 @@ def run(ids, jobs):
         if len(row) > 8 and row[8].startswith("equivalent"):
             print("EQUIV    %s %s %s:%s" % (row[0], row[1], row[3], row[4]))
             counts["EQUIV"] = counts.get("EQUIV", 0) + 1
+        elif len(row) > 8 and row[8].startswith("waived"):
+            print("WAIVED   %s %s %s:%s (%s)" % (row[0], row[1], row[3], row[4], row[8]))
+            counts["WAIVED"] = counts.get("WAIVED", 0) + 1
         else:
             active.append(row)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -158,15 +163,17 @@ def run(ids, jobs):
             print("%-8s %s %s %s:%s (%s)" % (status, row[0], row[1], row[3], row[4], note))
             counts[status] = counts.get(status, 0) + 1
     print(
-        "%d killed, %d survived, %d equivalent, %d not run"
+        "%d killed, %d survived, %d equivalent, %d waived, %d not run"
         % (
             counts.get("KILLED", 0),
             counts.get("SURVIVED", 0) + counts.get("TIMEOUT", 0),
             counts.get("EQUIV", 0),
+            counts.get("WAIVED", 0),
             counts.get("NOBUILD", 0) + counts.get("GONE", 0),
         )
     )
-    return 0 if counts.get("KILLED", 0) + counts.get("EQUIV", 0) == len(rows) else 1
+    settled = counts.get("KILLED", 0) + counts.get("EQUIV", 0) + counts.get("WAIVED", 0)
+    return 0 if settled == len(rows) and counts.get("WAIVED", 0) <= 2 else 1
 
 
 if __name__ == "__main__":

@@ -701,6 +701,24 @@ module tb_snoop_engine #(
     expect_counts("parked not blocking", 1, 1, 0);
   endtask
 
+  // Snoops parked together keep their own tracker, ID and home until each
+  // write commits, so a later hold must leave earlier parked snoops alone.
+  task automatic case_parked_together();
+    int writes;
+    reset_engine();
+    snapshot();
+    writes = (WRITE_TRACKERS < SNOOP_DEPTH) ? WRITE_TRACKERS : SNOOP_DEPTH;
+    parked_delay = 20;
+    check_bound = 1'b0;
+    for (int t = 0; t < writes; t++) grant_write(t, LINE_POOL + longint'(t), 1'b1);
+    for (int t = 0; t < writes; t++) void'(send_snoop(IOCB_SNP_INVALIDATE, LINE_POOL + longint'(t)));
+    run(writes + DECISION_DELAY + 2);
+    for (int t = 0; t < writes; t++)
+      expect_true(parked_valid[t], $sformatf("parked together: snoop on write %0d not parked", t));
+    drain("parked together");
+    expect_counts("parked together", writes, 0, 0);
+  endtask
+
   // A full queue of held snoops, committed as the write tracker would, oldest
   // first from the cycle after each hold.
   task automatic case_full_queue_held();
@@ -789,6 +807,7 @@ module tb_snoop_engine #(
     case_commit_before_decision();
     case_same_line_back_to_back();
     case_parked_not_blocking();
+    case_parked_together();
     case_full_queue_held();
     case_undefined_opcode();
     case_allocation_in_flight();
