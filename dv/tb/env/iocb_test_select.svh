@@ -15,6 +15,11 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "write_bandwidth": begin iocb_test_write_bandwidth test = new(env); return test; end
     "read_bandwidth": begin iocb_test_read_bandwidth test = new(env); return test; end
     "read_latency": begin iocb_test_read_latency test = new(env); return test; end
+    "home_snoop": begin iocb_test_home_snoop test = new(env); return test; end
+    "home_observe": begin iocb_test_home_observe test = new(env); return test; end
+    "home_multi": begin iocb_test_home_multi test = new(env); return test; end
+    "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
+    "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
     default: return null;
   endcase
 endfunction
