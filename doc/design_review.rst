@@ -129,14 +129,14 @@ Architecture review
      - medium
      - No-snoop and non-coherent writes take the ownership path with an
        attribute. Only device writes commit on completion.
-     - wt_attributes_small
+     - wt_attributes_small, top_no_snoop_rate_full
    * - R12
      - W rows and grant data merges share one write port. One-beat partial
        writes need 1.8 writes per cycle, capping the stream at 50% to 71%.
      - medium
      - Grant data goes to its own RAM and is merged by the byte mask on the
        write-back read path.
-     - wt_partial_rate_small, wt_partial_rate_mid
+     - wt_partial_rate_small, wt_partial_rate_mid, top_unaligned_rate_full
 
 Plan review
 -----------
