@@ -105,6 +105,16 @@ Tests
    * - snoops
      - top_snoop_next_write_small
      - releases of granted writes and the snoop rules
+   * - observers and CPU caches
+     - top_observers_small, _mid, top_home_observe_small, _mid,
+       top_home_snoop_small, _mid
+     - CPU caches read the lines of an ordered stream while it is written and
+       fail on stale data at an older write; CPU steals and reads force
+       snoops, releases and holds
+   * - several homes
+     - top_home_multi_small, _mid
+     - four homes through HOME_TABLE, retries with early credit grants, CPU
+       steals
    * - ordering table
      - order_table_directed_*, order_table_random_*, order_table_reset_small,
        order_table_wrap_*, order_table_barrier_*
@@ -175,6 +185,10 @@ read bandwidth          top_read_bandwidth_full, top_read_bandwidth_mid
                         (64 bursts of 16 lines over 8 IDs)
 idle read latency       top_read_latency_full, top_read_latency_mid (worst
                         of 8 single-line reads)
+no-snoop write rate     top_no_snoop_rate_full (16 bursts of 64 no-snoop
+                        lines on one ID, R11)
+unaligned write rate    top_unaligned_rate_full (256 bursts of 256 bytes
+                        starting 32 bytes into a line, R12)
 snoop answer            every top-level test with snoops
 ======================  ==================================================
 
@@ -202,13 +216,12 @@ Not covered yet
 ---------------
 
 * Far atomics are not built, so S2 and every atomic case wait for them.
-* No top-level test uses a device region, CLEAN or INVALIDATE, more than one
-  home, a read timeout, a write timeout or a link drop.
+* No top-level test uses a device region, CLEAN or INVALIDATE, a read
+  timeout, a write timeout or a link drop.
 * No test reads the error log, the counters, INT_STATUS or ``irq``.
 * The read tracker and the reorder unit have no testbench of their own, and
   replay on the bridge's own commit (R7) has no test.
-* The observer test (``+TEST=observers``) exists in the top-level testbench
-  but is not in the test list.
 * The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
-  write tracker, the snoop engine and the common blocks.
+  write tracker, the snoop engine and the common blocks. M04 and M12 are
+  proved equivalent and M07 is waived.
 * Coverage collection, the formal proofs and ``make synth`` are not set up.
