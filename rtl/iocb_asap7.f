@@ -4,6 +4,7 @@ rtl/common/iocb_fifo.v
 rtl/common/iocb_rr_arbiter.v
 rtl/common/iocb_priority_picker.v
 rtl/common/iocb_onehot_encoder.v
+rtl/common/iocb_free_list.v
 rtl/common/asap7/iocb_ram_1r1w.v
 rtl/iocb_addr_map.v
 rtl/iocb_apb_regs.v
@@ -24,7 +25,6 @@ rtl/iocb_read_tracker.v
 rtl/iocb_read_tracker_entry.v
 rtl/iocb_resp_rob.v
 rtl/iocb_resp_rob_bresp.v
-rtl/iocb_resp_rob_free_list.v
 rtl/iocb_resp_rob_rbeat.v
 rtl/iocb_resp_rob_rlist.v
 rtl/iocb_snoop_engine.v

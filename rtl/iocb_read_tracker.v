@@ -201,55 +201,22 @@ module iocb_read_tracker #(
   assign alloc_attr[IOCB_ATTR_DEVICE_BIT] = 1'b0;
 
   // FREE LIST
-  // A tracker that finishes in cycle t is in available_reg from t + 1 and can
+  // A tracker that finishes in cycle t is in the free list from t + 1 and can
   // be the head from t + 2, which keeps it out of allocation compares in flight.
-  reg [READ_TRACKERS-1:0] available_reg;
-  reg [READ_TRACKERS-1:0] available_next;
-  reg head_valid_reg;
-  reg [RT_INDEX_WIDTH-1:0] head_index_reg;
-  wire [READ_TRACKERS-1:0] available_grant;
-  wire available_any;
-  wire [RT_INDEX_WIDTH-1:0] available_index;
-  wire head_load;
+  wire free_head_valid;
+  wire [RT_INDEX_WIDTH-1:0] free_head_index;
 
-  iocb_priority_picker #(
-      .N(READ_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_free_picker (
-      .request(available_reg),
-      .grant  (available_grant),
-      .valid  (available_any)
+  iocb_free_list #(
+      .ENTRIES(READ_TRACKERS),
+      .PICK_GROUP(PICK_GROUP)
+  ) u_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(rt_alloc_valid),
+      .freed(finish),
+      .head_valid(free_head_valid),
+      .head_index(free_head_index)
   );
-
-  iocb_onehot_encoder #(
-      .N(READ_TRACKERS)
-  ) u_free_encoder (
-      .onehot(available_grant),
-      .index (available_index)
-  );
-
-  assign head_load = ~head_valid_reg | rt_alloc_valid;
-
-  always @* begin
-    available_next = available_reg | finish;
-    if (head_load) begin
-      available_next = available_next & ~available_grant;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      available_reg  <= {READ_TRACKERS{1'b1}};
-      head_valid_reg <= 1'b0;
-      head_index_reg <= {RT_INDEX_WIDTH{1'b0}};
-    end else begin
-      available_reg <= available_next;
-      if (head_load) begin
-        head_valid_reg <= available_any;
-        head_index_reg <= available_index;
-      end
-    end
-  end
 
   // OWN COMMITS
   // The compare runs a cycle after wt_commit. A read sent up to the commit
@@ -593,8 +560,8 @@ module iocb_read_tracker #(
   end
 
   // OUTPUTS
-  assign rt_free_valid = head_valid_reg;
-  assign rt_free_index = head_index_reg;
+  assign rt_free_valid = free_head_valid;
+  assign rt_free_index = free_head_index;
   assign rt_device_done_valid = device_done_reg;
   assign m_rreq_valid = rreq_valid_reg;
   assign m_rreq_opcode = rreq_opcode_reg;

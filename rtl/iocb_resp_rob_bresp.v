@@ -91,14 +91,13 @@ module iocb_resp_rob_bresp #(
   // wait for their B.
   reg [B_INDEX_WIDTH-1:0] b_index_reg;
 
-  iocb_resp_rob_free_list #(
+  iocb_free_list #(
       .ENTRIES(B_BURSTS)
   ) u_free_list (
       .clk(clk),
       .rst_n(rst_n),
       .take(alloc),
-      .release_valid(m_b_valid & m_b_ready),
-      .release_index(b_index_reg),
+      .freed({{(B_BURSTS-1){1'b0}}, (m_b_valid & m_b_ready)} << b_index_reg),
       .head_valid(free_valid),
       .head_index(free_index)
   );

@@ -142,14 +142,13 @@ module iocb_resp_rob_rlist #(
 
   // A burst leaves the table when its last beat is read, and its entry is
   // freed at the handshake of that beat.
-  iocb_resp_rob_free_list #(
+  iocb_free_list #(
       .ENTRIES(R_BURSTS)
   ) u_free_list (
       .clk(clk),
       .rst_n(rst_n),
       .take(burst_alloc),
-      .release_valid(retire_valid),
-      .release_index(retire_burst),
+      .freed({{(R_BURSTS-1){1'b0}}, retire_valid} << retire_burst),
       .head_valid(free_valid),
       .head_index(free_index)
   );

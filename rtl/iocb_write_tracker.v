@@ -247,55 +247,22 @@ module iocb_write_tracker #(
   assign alloc_home = cfg_home_table[alloc_fold*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH];
 
   // FREE LIST
-  // A tracker that finishes in cycle t is in available_reg from t + 1 and can
+  // A tracker that finishes in cycle t is in the free list from t + 1 and can
   // be the head from t + 2, which keeps it out of allocation compares in flight.
-  reg [WRITE_TRACKERS-1:0] available_reg;
-  reg [WRITE_TRACKERS-1:0] available_next;
-  reg free_valid_reg;
-  reg [WT_INDEX_WIDTH-1:0] free_index_reg;
-  wire [WRITE_TRACKERS-1:0] available_grant;
-  wire available_any;
-  wire [WT_INDEX_WIDTH-1:0] available_index;
-  wire free_load;
+  wire free_head_valid;
+  wire [WT_INDEX_WIDTH-1:0] free_head_index;
 
-  iocb_priority_picker #(
-      .N(WRITE_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_free_picker (
-      .request(available_reg),
-      .grant(available_grant),
-      .valid(available_any)
+  iocb_free_list #(
+      .ENTRIES(WRITE_TRACKERS),
+      .PICK_GROUP(PICK_GROUP)
+  ) u_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(wt_alloc_valid),
+      .freed(finish),
+      .head_valid(free_head_valid),
+      .head_index(free_head_index)
   );
-
-  iocb_onehot_encoder #(
-      .N(WRITE_TRACKERS)
-  ) u_free_encoder (
-      .onehot(available_grant),
-      .index(available_index)
-  );
-
-  assign free_load = ~free_valid_reg | wt_alloc_valid;
-
-  always @* begin
-    available_next = available_reg | finish;
-    if (free_load) begin
-      available_next = available_next & ~available_grant;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      available_reg <= {WRITE_TRACKERS{1'b1}};
-      free_valid_reg <= 1'b0;
-      free_index_reg <= {WT_INDEX_WIDTH{1'b0}};
-    end else begin
-      available_reg <= available_next;
-      if (free_load) begin
-        free_valid_reg <= available_any;
-        free_index_reg <= available_index;
-      end
-    end
-  end
 
   // REQUEST REGISTER CONTROL
   reg wreq_valid_reg;
@@ -824,8 +791,8 @@ module iocb_write_tracker #(
   end
 
   // OUTPUTS
-  assign wt_free_valid = free_valid_reg;
-  assign wt_free_index = free_index_reg;
+  assign wt_free_valid = free_head_valid;
+  assign wt_free_index = free_head_index;
   assign wt_commit_valid = commit_valid;
   assign wt_commit_index = commit_index;
   assign wt_commit_line = commit_line;

@@ -3,6 +3,7 @@
 rtl/common/iocb_fifo.v
 rtl/common/iocb_priority_picker.v
 rtl/common/iocb_onehot_encoder.v
+rtl/common/iocb_free_list.v
 rtl/common/iocb_ram_1r1w.v
 rtl/iocb_write_tracker_entry.v
 rtl/iocb_write_tracker_commit.v

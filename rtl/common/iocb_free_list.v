@@ -1,24 +1,22 @@
-// Free list of table entries with a registered head.
-module iocb_resp_rob_free_list #(
-    parameter ENTRIES = 8
+// Free list of tracker or table entries with a registered head.
+module iocb_free_list #(
+    parameter ENTRIES = 8,
+    parameter PICK_GROUP = 16
 ) (
     clk,
     rst_n,
     take,
-    release_valid,
-    release_index,
+    freed,
     head_valid,
     head_index
 );
 
   localparam INDEX_WIDTH = $clog2(ENTRIES);
-  localparam PICK_GROUP = 16;
 
   input wire clk;
   input wire rst_n;
   input wire take;
-  input wire release_valid;
-  input wire [INDEX_WIDTH-1:0] release_index;
+  input wire [ENTRIES-1:0] freed;  // one bit per entry freed this cycle
   output wire head_valid;
   output wire [INDEX_WIDTH-1:0] head_index;
 
@@ -51,10 +49,7 @@ module iocb_resp_rob_free_list #(
   assign head_load = ~head_valid_reg | take;
 
   always @* begin
-    available_next = available_reg;
-    if (release_valid) begin
-      available_next[release_index] = 1'b1;
-    end
+    available_next = available_reg | freed;
     if (head_load) begin
       available_next = available_next & ~pick_grant;
     end
