@@ -41,7 +41,7 @@ Units
        reads, watch and replay, read timeouts
    * - ``iocb_resp_rob``
      - ``iocb_resp_rob_bresp``, ``iocb_resp_rob_rlist``,
-       ``iocb_resp_rob_rbeat``, ``iocb_resp_rob_free_list``
+       ``iocb_resp_rob_rbeat``
      - B burst table with per-ID order, R burst table and start pick, R beat
        generation
    * - ``iocb_snoop_engine``
@@ -303,6 +303,11 @@ R output FIFO                reorder                      3
 
 A skid buffer or FIFO has a registered ``s_ready``, low in reset and in the
 first cycle after it.
+
+The write trackers, the read trackers and both burst tables of the reorder
+unit take entries from one free-list block (``iocb_free_list``). It keeps a
+bit per free entry and a registered head, so an entry freed in cycle t can be
+the head from t + 2.
 
 Timing at 450 MHz
 -----------------
