@@ -122,9 +122,15 @@ def run_one(row):
         else:
             shutil.copy(item, copy)
     lines = open(os.path.join(copy, path)).read().split("\n")
-    if lines[int(number) - 1] != old:
-        return "GONE", "line changed, row may leave the table"
-    lines[int(number) - 1] = new
+    index = int(number) - 1
+    if index >= len(lines) or lines[index] != old:
+        # Edits above the line move it. The row still stands while its old
+        # text is found exactly once in the file.
+        places = [place for place, text in enumerate(lines) if text == old]
+        if len(places) != 1:
+            return "GONE", "line changed, row may leave the table"
+        index = places[0]
+    lines[index] = new
     open(os.path.join(copy, path), "w").write("\n".join(lines))
     result = subprocess.run(
         ["make", "-s", "-C", copy, "test-" + test, "TEST_TIMEOUT=600"],
