@@ -9,6 +9,7 @@ class iocb_axi_master;
   int ar_percent = 100;
   int b_ready_percent = 100;
   int r_ready_percent = 100;
+  bit w_paused;                         // no W beat is offered while set
 
   iocb_axi_burst aw_queue[$];
   iocb_axi_burst w_queue[$];
@@ -138,7 +139,7 @@ class iocb_axi_master;
     vif.awvalid <= aw_valid;
 
     // WRITE DATA
-    if (!w_valid && w_queue.size() > 0 && chance(w_percent)) begin
+    if (!w_valid && !w_paused && w_queue.size() > 0 && chance(w_percent)) begin
       iocb_axi_burst burst = w_queue[0];
       if (burst.w_lead != 0 || aw_accepted.exists(burst.serial)) begin
         w_valid = 1;

@@ -38,6 +38,7 @@ class iocb_ref_model;
   bit [1:0]   grant_error[bit [41:0]];
   bit [1:0]   read_error[bit [41:0]];
   bit         read_poison[bit [41:0]];
+  bit         read_timeout[int][bit [41:0]];  // burst serial and line of a read that must time out
 
   longint     order_counter;
   iocb_write_record uncommitted[$];     // in order of acceptance
@@ -72,6 +73,17 @@ class iocb_ref_model;
     base[line] = value;
     base_poison[line] = 0;
     history.delete(line);
+  endfunction
+
+  // A CPU wrote the whole line at the home before any uncommitted write of
+  // the bridge to it was granted, so it becomes the base of the line.
+  function bit external_write(bit [41:0] line, bit [511:0] value);
+    touch(line);
+    if (history.exists(line))
+      foreach (history[line][k]) if (history[line][k].committed) return 0;
+    base[line] = value;
+    base_poison[line] = 0;
+    return 1;
   endfunction
 
   // ADDRESS MAP

@@ -167,6 +167,16 @@ class iocb_scoreboard;
       return;
     end
 
+    // READ TIMEOUT
+    if (model.read_timeout.exists(burst.serial) && model.read_timeout[burst.serial].exists(line)) begin
+      if (expect_r.op_resp != IOCB_RESP_SLVERR || expect_r.op_user != 0)
+        error($sformatf("%s: resp %0d ruser %0d, expected SLVERR and 0 for a read timeout", where,
+                        expect_r.op_resp, expect_r.op_user));
+      else if ((expect_r.op_data & iocb_ref_model::mask_bits(op.mask)) != 0)
+        error($sformatf("%s: timed out line carries nonzero data", where));
+      return;
+    end
+
     // FABRIC ERRORS
     if (model.read_error.exists(line) && model.read_error[line] != IOCB_FAB_OK) begin
       bit [1:0] expected = iocb_ref_model::fabric_response(model.read_error[line]);
@@ -204,6 +214,18 @@ class iocb_scoreboard;
       error($sformatf("%s: resp %0d ruser %0d data %h matches no version %0d to %0d (newest %h)",
                       where, expect_r.op_resp, expect_r.op_user, expect_r.op_data & iocb_ref_model::mask_bits(op.mask),
                       lowest, highest, value & iocb_ref_model::mask_bits(op.mask)));
+    end
+  endfunction
+
+  // A directed test may know that a line of an accepted read must see a
+  // later write, for example one committed before the read's ordering point.
+  function void require_version(iocb_axi_burst burst, int op, int version);
+    if (!r_expect.exists(burst.id)) return;
+    foreach (r_expect[burst.id][n]) begin
+      if (r_expect[burst.id][n].burst == burst) begin
+        if (r_expect[burst.id][n].lowest[op] < version) r_expect[burst.id][n].lowest[op] = version;
+        return;
+      end
     end
   endfunction
 

@@ -20,6 +20,19 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
+    "read_replay": begin iocb_test_read_replay test = new(env); return test; end
+    "read_timeout": begin iocb_test_read_timeout test = new(env); return test; end
+    "read_poison_ctrl": begin iocb_test_read_poison_ctrl test = new(env); return test; end
+    "read_order": begin iocb_test_read_order test = new(env); return test; end
+    "case_r1": begin iocb_test_case_r1 test = new(env); return test; end
+    "case_r7": begin iocb_test_case_r7 test = new(env, 0); return test; end
+    "case_p1": begin iocb_test_case_p1 test = new(env); return test; end
+    "case_p6": begin iocb_test_case_r7 test = new(env, 1); return test; end
+    "case_p10": begin iocb_test_case_held_snoops test = new(env, 7); return test; end
+    "case_p12": begin iocb_test_case_p12 test = new(env); return test; end
+    "case_s3": begin iocb_test_case_s3 test = new(env); return test; end
+    "case_s5": begin iocb_test_case_s5 test = new(env); return test; end
+    "case_s6": begin iocb_test_case_held_snoops test = new(env, 9); return test; end
     default: return null;
   endcase
 endfunction

@@ -87,6 +87,17 @@ class home_model;
 
   bit trace;
 
+  // TEST CONTROLS
+  bit          log_enable;
+  home_event   log[$];
+  bit          grant_held[bit [41:0]];       // ownership requests of the line wait
+  bit          read_held[bit [41:0]];        // read lane requests of the line wait
+  bit          read_data_held[bit [41:0]];   // READ_DATA of the line stalls its data channel
+  bit          write_back_held[bit [41:0]];  // write-backs of the line are applied late
+  home_request late_data[$];                 // data messages taken behind a held write-back
+  bit          credit_held[4];               // credit returns of the channel wait
+  int          grants_by_line[bit [41:0]];
+
   function new(virtual iocb_fabric_if vif, home_config cfg);
     this.vif = vif;
     this.cfg = cfg;
@@ -277,6 +288,7 @@ class home_model;
       home_line entry = lines[line];
       if (entry.owner == OWNER_BRIDGE) entry.owner = OWNER_NONE;
       entry.sharer = 0;
+      entry.write_back_owed = 0;
       entry.ack_pending = 0;
       entry.grant_sent = 0;
       entry.snoop_queued = 0;
@@ -401,7 +413,7 @@ class home_model;
 
     if (bridge_hand[HOME_CHANNEL_DAT] <= cfg.snoop_depth) begin
       bit parked = request.opcode inside {IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL} && !request.comp
-          && lines.exists(request.line) && lines[request.line].snoop_sent;
+          && lines.exists(request.line) && (lines[request.line].snoop_sent || lines[request.line].write_back_owed);
       if (!parked)
         error($sformatf("data message (opcode %0d, line %h) took one of the %0d reserved data credits",
                         request.opcode, request.line, cfg.snoop_depth));
@@ -409,7 +421,18 @@ class home_model;
     end
     consume(HOME_CHANNEL_DAT, $sformatf("data message (opcode %0d, line %h)", request.opcode, request.line));
     check_home(request.line, request.home, "data message");
+    note(HOME_LOG_DAT_IN, request.opcode, request.txn, request.line, 0, request.data);
 
+    // The channel stays in order, so everything behind a held write-back waits too.
+    if (late_data.size() > 0 || (write_back_held.exists(request.line) && !request.comp
+        && request.opcode inside {IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL})) begin
+      late_data.push_back(request);
+      return;
+    end
+    apply_data(request);
+  endfunction
+
+  function void apply_data(home_request request);
     case (request.opcode)
       IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL: begin
         if (request.atomic != 0)
@@ -456,6 +479,7 @@ class home_model;
     entry.sharer = 0;
     entry.grant_sent = 0;
     if (entry.snoop_sent) entry.write_back_since_snoop = 1;
+    entry.write_back_owed = 0;
     if (entry.active != null && entry.active.phase == CPU_WAIT_WRITE_BACK) entry.active.phase = CPU_OWNED;
     txns.delete(int'(request.txn));
     mark(entry);
@@ -566,6 +590,7 @@ class home_model;
     if (opcode == IOCB_RSP_GRANT_ACK && bridge_hand[HOME_CHANNEL_RSP] <= cfg.snoop_depth)
       error($sformatf("GRANT_ACK on txn %h took one of the %0d reserved response credits", txn, cfg.snoop_depth));
     consume(HOME_CHANNEL_RSP, $sformatf("response (opcode %0d)", opcode));
+    note(HOME_LOG_RSP_IN, opcode, (opcode == IOCB_RSP_GRANT_ACK) ? txn : 9'(vif.m_fab_rsp_snoop_id), 0, 0, '0);
 
     case (opcode)
       IOCB_RSP_GRANT_ACK: take_grant_ack(txn, home);
@@ -622,6 +647,7 @@ class home_model;
     entry.snoop_sent = 0;
     entry.snoop_queued = 0;
     entry.sharer = 0;
+    if (opcode == IOCB_RSP_SNOOP_INVALID && entry.owner == OWNER_BRIDGE) entry.write_back_owed = 1;
 
     if (opcode == IOCB_RSP_SNOOP_RELEASED) begin
       if (entry.owner != OWNER_BRIDGE) begin
@@ -669,6 +695,8 @@ class home_model;
     what = $sformatf("request (opcode %0d, txn %h, line %h)", request.opcode, request.txn, request.line);
     what = write_lane ? {"write lane ", what} : {"read lane ", what};
     consume(write_lane ? HOME_CHANNEL_WREQ : HOME_CHANNEL_RREQ, what);
+    note(write_lane ? HOME_LOG_WREQ : HOME_LOG_RREQ, request.opcode, request.txn, request.line, request.allow_retry,
+         '0);
 
     // FIELD CHECKS
     if (write_lane ? !(request.opcode inside {IOCB_REQ_OWN_NODATA, IOCB_REQ_OWN_DATA})
@@ -840,6 +868,10 @@ class home_model;
       home_line entry = marked_lines.pop_front();
       entry.marked = 0;
       for (int index = 0; index < entry.waiting.size() && can_answer(entry); ) begin
+        if (answer_held(entry.waiting[index])) begin
+          index++;
+          continue;
+        end
         void'(answer(entry, entry.waiting[index]));
         entry.waiting.delete(index);
       end
@@ -885,6 +917,7 @@ class home_model;
         txns[int'(request.txn)].state = TXN_GRANTED;
         txns[int'(request.txn)].target = entry;
         grants++;
+        grants_by_line[request.line] = grants_by_line.exists(request.line) ? grants_by_line[request.line] + 1 : 1;
         if (request.opcode == IOCB_REQ_OWN_DATA) begin
           message.opcode = IOCB_DAT_GRANT_DATA;
           message.data = line_data(request.line);
@@ -1063,7 +1096,7 @@ class home_model;
     int start = int'($urandom_range(cfg.homes - 1, 0));
     for (int offset = 0; offset < cfg.homes; offset++) begin
       int home = (start + offset) % cfg.homes;
-      if (channel_queue[home].size() > 0) return channel_queue[home].pop_front();
+      if (channel_queue[home].size() > 0 && !stalled(channel_queue[home][0])) return channel_queue[home].pop_front();
     end
     return null;
   endfunction
@@ -1082,7 +1115,7 @@ class home_model;
         credit_due[channel].delete(now);
       end
       pulse_driven[channel] = up && owed[channel] > 0
-          && bridge_hand[channel] < CREDIT_MAX;
+          && bridge_hand[channel] < CREDIT_MAX && !credit_held[channel];
       if (pulse_driven[channel]) owed[channel]--;
     end
     if (trace && (pulse_driven[0] || pulse_driven[1] || pulse_driven[2] || pulse_driven[3]))
@@ -1107,6 +1140,7 @@ class home_model;
       vif.s_fab_snp_id <= message.snoop_id;
       vif.s_fab_snp_home <= 4'(message.home);
       vif.s_fab_snp_addr <= message.line;
+      note(HOME_LOG_SNP_OUT, message.opcode, 9'(message.snoop_id), message.line, 0, '0);
     end
 
     // RESPONSE
@@ -1121,6 +1155,8 @@ class home_model;
       vif.s_fab_rsp_class <= (message.opcode == IOCB_RSP_CREDIT_GRANT) ? message.lane_class : 1'($urandom);
       vif.s_fab_rsp_error <= (message.opcode inside {IOCB_RSP_RETRY, IOCB_RSP_CREDIT_GRANT}) ? 2'($urandom)
                                                                                             : message.error;
+      note(HOME_LOG_RSP_OUT, message.opcode, message.txn, (message.request != null) ? message.request.line : '0, 0,
+           '0);
     end
 
     // DATA
@@ -1135,6 +1171,8 @@ class home_model;
       vif.s_fab_dat_error <= message.error;
       vif.s_fab_dat_poison <= message.poison;
       vif.s_fab_dat_data <= message.data;
+      note(HOME_LOG_DAT_OUT, message.opcode, message.txn, (message.request != null) ? message.request.line : '0, 0,
+           message.data);
     end
   endfunction
 
@@ -1178,6 +1216,81 @@ class home_model;
     end
   endfunction
 
+  // TEST CONTROLS
+  function void note(home_log_e kind, bit [3:0] opcode, bit [8:0] txn, bit [41:0] line, bit allow_retry,
+                     bit [511:0] data);
+    home_event event_entry;
+    if (!log_enable) return;
+    event_entry = new();
+    event_entry.cycle = now;
+    event_entry.kind = kind;
+    event_entry.opcode = opcode;
+    event_entry.txn = txn;
+    event_entry.line = line;
+    event_entry.allow_retry = allow_retry;
+    event_entry.data = data;
+    log.push_back(event_entry);
+  endfunction
+
+  function bit answer_held(home_request request);
+    return request.write_lane ? grant_held.exists(request.line) : read_held.exists(request.line);
+  endfunction
+
+  // READ_DATA is the only data-channel answer to a read lane request.
+  function bit stalled(home_message message);
+    return message.request != null && !message.request.write_lane && !message.request.is_data
+        && message.opcode == IOCB_DAT_READ_DATA && read_data_held.exists(message.request.line);
+  endfunction
+
+  function void hold_grants(bit [41:0] line);
+    grant_held[line] = 1;
+  endfunction
+
+  function void release_grants(bit [41:0] line);
+    grant_held.delete(line);
+    mark(get_line(line));
+  endfunction
+
+  function void hold_reads(bit [41:0] line);
+    read_held[line] = 1;
+  endfunction
+
+  function void release_reads(bit [41:0] line);
+    read_held.delete(line);
+    mark(get_line(line));
+  endfunction
+
+  function void hold_read_data(bit [41:0] line);
+    read_data_held[line] = 1;
+  endfunction
+
+  function void release_read_data(bit [41:0] line);
+    read_data_held.delete(line);
+  endfunction
+
+  function void hold_write_backs(bit [41:0] line);
+    write_back_held[line] = 1;
+  endfunction
+
+  function void release_write_backs(bit [41:0] line);
+    write_back_held.delete(line);
+    while (late_data.size() > 0) begin
+      home_request request = late_data[0];
+      if (write_back_held.exists(request.line) && !request.comp
+          && request.opcode inside {IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL}) break;
+      void'(late_data.pop_front());
+      apply_data(request);
+    end
+  endfunction
+
+  function void hold_credits(home_channel_e channel);
+    credit_held[channel] = 1;
+  endfunction
+
+  function void release_credits(home_channel_e channel);
+    credit_held[channel] = 0;
+  endfunction
+
   // END OF TEST
   function bit check_end();
     bit ok = errors == 0;
@@ -1201,6 +1314,10 @@ class home_model;
           $display("home model: line %h left with owner %s, %0d requests waiting, CPU operation %0d",
                    line, lines[line].owner.name(), lines[line].waiting.size(), lines[line].active != null);
       end
+    end
+    if (late_data.size() > 0) begin
+      ok = 0;
+      $display("home model: %0d data messages from the bridge held back and never applied", late_data.size());
     end
     if (snoops_out.size() > 0 || due_list.size() > 0 || reverse_batch.size() > 0 || reverse_release.size() > 0
         || cpu_incoming.size() > 0 || credit_grant_due.size() > 0) begin

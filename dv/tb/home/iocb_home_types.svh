@@ -40,6 +40,27 @@ typedef struct packed {
   bit [63:0] token;
 } ordered_write;
 
+// Fabric messages as the home sees them, for directed tests
+typedef enum int {
+  HOME_LOG_RREQ,                        // read lane request from the bridge
+  HOME_LOG_WREQ,                        // write lane request from the bridge
+  HOME_LOG_DAT_IN,                      // data message from the bridge
+  HOME_LOG_RSP_IN,                      // response from the bridge
+  HOME_LOG_SNP_OUT,                     // snoop to the bridge
+  HOME_LOG_RSP_OUT,                     // response to the bridge
+  HOME_LOG_DAT_OUT                      // data message to the bridge
+} home_log_e;
+
+class home_event;
+  int        cycle;
+  home_log_e kind;
+  bit [3:0]  opcode;
+  bit [8:0]  txn;
+  bit [41:0] line;
+  bit        allow_retry;
+  bit [511:0] data;
+endclass
+
 class home_request;
   bit         is_data;                  // outbound data message rather than a request
   bit         write_lane;
@@ -79,6 +100,7 @@ class home_line;
   bit [7:0]    snoop_id;
   int          snoop_home;
   bit          write_back_since_snoop;
+  bit          write_back_owed;       // SNOOP_INVALID came from the owner before its write-back
 
   cpu_operation active;
   cpu_operation cpu_queue[$];
