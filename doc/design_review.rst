@@ -30,8 +30,9 @@ Architecture review
        accesses are stamped at acceptance.
      - order_table_directed_small and order_table_directed_mid
        (stamps and device order cases), top_partial_after_full_small
-       (reads behind one-line writes of their ID). For the 64-line burst
-       itself, test not written yet.
+       (reads behind one-line writes of their ID), top_case_r1_mid (the
+       64-line burst) and top_case_r1_small (32 lines, the longest burst
+       of the small build)
    * - R2
      - W1 (full, line L) is retried, and W2 (partial, line L, same stream) is
        granted. The home holds W1's re-request until L is written back, W2
@@ -58,8 +59,8 @@ Architecture review
      - A write timeout only logs and raises the interrupt. The write keeps
        waiting and commits in order. A read timeout completes with SLVERR
        and drops the late data.
-     - wt_timeout_small for the write timeout. For the read timeout,
-       test not written yet.
+     - wt_timeout_small for the write timeout, top_read_timeout_small and
+       _mid for the read timeout
    * - R5
      - On ID 5 an IDO write with tag U is outstanding when an IDO write with
        tag T commits. A non-IDO read with tag U follows the tag list from T
@@ -90,8 +91,8 @@ Architecture review
        their ordering point. A snoop-invalidate marks whatever the write
        outcome.
      - snoop_engine_directed_small, _mid and _full (marks for every
-       outcome). For the mark by the bridge's own commit, test not
-       written yet.
+       outcome), top_case_r7_small and _mid (mark by the bridge's own
+       commit)
    * - R8
      - Grants for 100 lines of one stream return in reverse order while the
        granted head of another stream is snooped. The held snoop waits about
@@ -176,8 +177,8 @@ Plan review
      - Accepts are stamped, and a read line links only to writes accepted
        before its AR.
      - order_table_directed_small and order_table_directed_mid (stamps
-       case), order_table_wrap_small, order_table_wrap_mid. For a
-       store-and-forward master at the top level, test not written yet.
+       case), order_table_wrap_small, order_table_wrap_mid,
+       top_case_s3_small (store-and-forward master)
    * - S4
      - A snoop-share releases a granted write of line X. The home drops the
        bridge from the sharers, so a later write to X by a core sends no
@@ -192,7 +193,7 @@ Plan review
      - high
      - The home collects and keeps dirty data before granting
        own-without-data. Only the data transfer is omitted.
-     - test not written yet
+     - top_case_s5_small
    * - S6
      - Several snoops are held within 24 cycles, but only one data credit is
        reserved. The second write-back waits for the home to return it and
@@ -201,7 +202,8 @@ Plan review
      - ``SNOOP_DEPTH`` data credits are reserved, and a snoop credit is
        returned only once the data credit its write-back used has come back.
      - wt_reserved_bypass_small, top_snoop_next_write_small (the home
-       model checks the snoop credit rule and the answer bound)
+       model checks the snoop credit rule and the answer bound),
+       top_case_s6_small and _mid (known issue)
 
 Protocol model findings
 -----------------------
@@ -224,7 +226,7 @@ model notes. Rows P2 to P12 were found by removing one rule at a time.
      - high
      - The bridge banks a credit grant that finds no retried request of its
        home and class and uses it for the next retry.
-     - protocol model; test not written yet at the top level
+     - protocol model; top_case_p1_small
    * - P2
      - A release on a snoop-share ends the watch on a speculative read
        without marking it, and the read returns stale data.
@@ -253,7 +255,7 @@ model notes. Rows P2 to P12 were found by removing one rule at a time.
      - A watched read misses the bridge's own commit to its line (R7).
      - high
      - The bridge's own commit marks watched reads of the line.
-     - protocol model; test not written yet at the top level
+     - protocol model; top_case_p6_small
    * - P7
      - Two bridges each hold the other's oldest line through a younger
        granted write and deadlock.
@@ -281,7 +283,7 @@ model notes. Rows P2 to P12 were found by removing one rule at a time.
      - high
      - A held snoop's credit returns only after its write-back's data credit
        is back (S6).
-     - pipeline model; test not written yet
+     - pipeline model; top_case_p10_small (known issue)
    * - P11
      - The continuation path goes ahead of held writes, and a held write
        waits past the bound.
@@ -293,4 +295,4 @@ model notes. Rows P2 to P12 were found by removing one rule at a time.
        second write-back of its line.
      - high
      - Every commit path checks that its write is still granted.
-     - pipeline model; test not written yet
+     - pipeline model; top_case_p12_small

@@ -162,12 +162,88 @@ Case  Tests
 S1    wt_chain_relaxed_small, order_table_directed_small and _mid
 S2    not built yet (atomics)
 S3    order_table_directed_small and _mid, order_table_wrap_small and
-      _mid. For a store-and-forward master at the top level, test not
-      written yet.
+      _mid, top_case_s3_small
 S4    snoop_engine_directed_small, _mid and _full
-S5    test not written yet
-S6    wt_reserved_bypass_small, top_snoop_next_write_small
+S5    top_case_s5_small
+S6    wt_reserved_bypass_small, top_snoop_next_write_small,
+      top_case_s6_small and _mid
 ====  ====================================================================
+
+Read path and review cases
+--------------------------
+
+These directed tests run in the top-level testbench. The home model can hold
+the ownership requests of a line, hold its read requests, stall its
+READ_DATA in the data channel, apply its write-backs late and stop returning
+the credits of a channel. It logs every fabric message so that a test can
+check what the home saw. A replay is checked on the fabric side as exactly
+one READ_ONCE of the same tracker, sent after the first READ_DATA and not
+before the older write's write-back. On AXI the reference model checks the
+data, and it takes a CPU write as the new base of its line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Case and check
+   * - top_read_replay_small, _mid
+     - A watched read of ID 1 waits behind an ungranted write of ID 1. A CPU
+       write sends SNP_INVALIDATE while the READ_DATA is held in the data
+       channel, and in a second case after it has arrived. The read must
+       replay and return the CPU's data. In a third case a write of ID 2
+       commits the line and the home applies its write-back late, so a CPU
+       request snoops the bridge while only the read is there. SNP_SHARE
+       must not replay the read, and SNP_INVALIDATE must. A relaxed read is
+       sent as READ_ONCE, returns while the older write still waits, and a
+       younger write's commit does not replay it.
+   * - top_read_timeout_small, _mid
+     - R4, read side. With TIMEOUT at 1 the home holds one line of a
+       two-line read. That line returns SLVERR with zero data between 2 and
+       3 tick periods after its request, and the other line and a later read
+       of the ID keep their order. The late READ_DATA is dropped, the
+       tracker serves a later read, and the log holds one READ_TIMEOUT with
+       the ID and the line address.
+   * - top_poison_mid_burst_mid, top_read_poison_ctrl_small, _mid
+     - Poisoned lines in 8-line bursts while R is held back, first with
+       POISON_SLVERR clear (OKAY, RUSER set) and then set (SLVERR, RUSER
+       clear).
+   * - top_read_order_small, _mid
+     - 160 bursts of up to 16 lines over 16 IDs with 10% writes, a memory
+       latency of 1 to 150 cycles and R ready 20% to 80% of cycles, against
+       the scoreboard's per-ID order and interleaving checks.
+   * - top_case_r1_small, _mid
+     - R1. An AR of ID 3 right after the AW of a 256-beat burst of ID 3 (64
+       lines at mid, 32 at small), aimed at its last lines while W is
+       slowed. The read must return the write's data.
+   * - top_case_r7_small, _mid, top_case_p6_small
+     - R7 and P6. A watched read of ID 1 has its answer, and then a younger
+       write to its line (ID 2, or a relaxed write of ID 1 for P6) commits
+       before the older write of ID 1 is granted. The read must replay after
+       that commit and return the new data.
+   * - top_case_p1_small
+     - P1. Every first request is retried, and its CREDIT_GRANT goes out
+       ahead of the RETRY. Each request must be sent again exactly once with
+       ``allow_retry`` low.
+   * - top_case_p10_small, top_case_s6_small, _mid
+     - P10 and S6. The home gives ``SNOOP_DEPTH + 1`` data credits and
+       returns none. The heads of 7 (P10) or 9 (S6) streams are granted, and
+       CPU steals snoop them together. A write without an unreserved credit
+       must stay granted without B, and its snoop must be held and answered
+       within the bound with the write-back on a reserved credit. These tests
+       are known issues, because three of the writes get B while their
+       write-backs wait for a credit.
+   * - top_case_p12_small
+     - P12. Two strict writes of one stream to a line. After the first
+       commits, the home holds the second's grant for 100 cycles, and no
+       second write-back or B may appear in that time.
+   * - top_case_s3_small
+     - S3. A 16-line read on ID 0, then a 16-line AW on ID 0 whose W is held
+       until the read has completed. The read must complete.
+   * - top_case_s5_small
+     - S5. A CPU writes a line as the bridge asks for it without data, and
+       the bridge's grant is released to a second CPU before it commits. The
+       second CPU must read the first CPU's data.
 
 Targets
 -------
@@ -216,11 +292,11 @@ Not covered yet
 ---------------
 
 * Far atomics are not built, so S2 and every atomic case wait for them.
-* No top-level test uses a device region, CLEAN or INVALIDATE, a read
-  timeout, a write timeout or a link drop.
-* No test reads the error log, the counters, INT_STATUS or ``irq``.
-* The read tracker and the reorder unit have no testbench of their own, and
-  replay on the bridge's own commit (R7) has no test.
+* No top-level test uses a device region, CLEAN or INVALIDATE, a write
+  timeout or a link drop.
+* Only top_read_timeout_small and _mid read the error log, the counters and
+  INT_STATUS, and no test checks ``irq``.
+* The read tracker and the reorder unit have no testbench of their own.
 * The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
   write tracker, the snoop engine and the common blocks. M04 and M12 are
   proved equivalent and M07 is waived.
