@@ -1,4 +1,4 @@
-// R1: an AR of the same ID right behind a long write burst, aimed at the
+// R1. An AR of the same ID right behind a long write burst, aimed at the
 // burst's last lines while the burst may still be split.
 class iocb_test_case_r1 extends iocb_directed_test;
   function new(iocb_env env);
@@ -29,7 +29,7 @@ class iocb_test_case_r1 extends iocb_directed_test;
   endtask
 endclass
 
-// R7 and P6: a watched read is marked by the bridge's own commit to its
+// R7 and P6. A watched read is marked by the bridge's own commit to its
 // line. With relaxed_writer the writer is a relaxed write of the read's
 // own ID (P6), otherwise a write of another ID (R7).
 class iocb_test_case_r7 extends iocb_directed_test;
@@ -80,7 +80,7 @@ class iocb_test_case_r7 extends iocb_directed_test;
   endtask
 endclass
 
-// P1: every first request is retried and its CREDIT_GRANT overtakes the
+// P1. Every first request is retried and its CREDIT_GRANT overtakes the
 // RETRY. Each request is sent again once with allow_retry low.
 class iocb_test_case_p1 extends iocb_directed_test;
   function new(iocb_env env);
@@ -122,7 +122,7 @@ class iocb_test_case_p1 extends iocb_directed_test;
   endtask
 endclass
 
-// P10 and S6: the home returns no data credits and leaves the bridge one
+// P10 and S6. The home returns no data credits and leaves the bridge one
 // free data credit above its reserve. Writes that head their own streams
 // are granted, and all but the first must wait for a credit. CPU steals
 // then snoop every line together. Each snoop of a waiting write is held and
@@ -201,7 +201,7 @@ class iocb_test_case_held_snoops extends iocb_directed_test;
   endfunction
 endclass
 
-// P12: two strict writes of one stream to a line. The second waits for
+// P12. Two strict writes of one stream to a line. The second waits for
 // its own grant, which the home holds after the first commits.
 class iocb_test_case_p12 extends iocb_directed_test;
   function new(iocb_env env);
@@ -241,7 +241,7 @@ class iocb_test_case_p12 extends iocb_directed_test;
   endtask
 endclass
 
-// S3: a store-and-forward master reads 16 lines on ID 0, then issues the
+// S3. A store-and-forward master reads 16 lines on ID 0, then issues the
 // destination AW on ID 0 and holds W until the read has completed.
 class iocb_test_case_s3 extends iocb_directed_test;
   function new(iocb_env env);
@@ -269,7 +269,7 @@ class iocb_test_case_s3 extends iocb_directed_test;
   endtask
 endclass
 
-// S5: a CPU writes the line just as the bridge asks for it without data,
+// S5. A CPU writes the line just as the bridge asks for it without data,
 // and the bridge's grant is released to a second CPU before it commits.
 // The second CPU must see the first CPU's data.
 class iocb_test_case_s5 extends iocb_directed_test;

@@ -240,6 +240,7 @@ class iocb_test_read_replay extends iocb_directed_test;
     cpu_operation  operation;
     int            answered;
     int            commit_cycle;
+    int            waited = 0;
     string         name = invalidate ? "invalidate in the write-back window" : "share in the write-back window";
 
     hold_stream(blocker);
@@ -253,7 +254,10 @@ class iocb_test_read_replay extends iocb_directed_test;
     answered = env.home.snoop_count;
     operation = env.home.cpu_submit(invalidate ? CPU_STEAL : CPU_READ, 0, line, '0);
     wait_event(HOME_LOG_SNP_OUT, line, 1, "the snoop", invalidate ? IOCB_SNP_INVALIDATE : IOCB_SNP_SHARE);
-    while (env.home.snoop_count == answered) @(posedge env.axi_vif.clk);
+    while (env.home.snoop_count == answered) begin
+      if (waited++ >= wait_limit) give_up("the snoop answer");
+      @(posedge env.axi_vif.clk);
+    end
 
     env.home.release_write_backs(line);
     wait_done(operation, "the CPU request");
