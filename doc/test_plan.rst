@@ -197,6 +197,11 @@ data, and it takes a CPU write as the new base of its line.
        must not replay the read, and SNP_INVALIDATE must. A relaxed read is
        sent as READ_ONCE, returns while the older write still waits, and a
        younger write's commit does not replay it.
+   * - top_read_resend_small
+     - A watched read is retried and its CREDIT_GRANT is held. If the older
+       write commits first, the read must be sent again as READ_ONCE.
+       Otherwise it is sent again as READ_WATCHED, and a later
+       SNP_INVALIDATE must still replay it.
    * - top_read_timeout_small, _mid
      - R4, read side. With TIMEOUT at 1 the home holds one line of a
        two-line read. That line returns SLVERR with zero data between 2 and

@@ -21,6 +21,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
     "read_replay": begin iocb_test_read_replay test = new(env); return test; end
+    "read_resend": begin iocb_test_read_resend test = new(env); return test; end
     "read_timeout": begin iocb_test_read_timeout test = new(env); return test; end
     "read_poison_ctrl": begin iocb_test_read_poison_ctrl test = new(env); return test; end
     "read_order": begin iocb_test_read_order test = new(env); return test; end

@@ -291,6 +291,91 @@ class iocb_test_read_replay extends iocb_directed_test;
   endtask
 endclass
 
+// A watched read is retried and its CREDIT_GRANT is held. A read that has
+// passed its ordering point when the grant comes is sent again as
+// READ_ONCE, and one that has not is sent again as READ_WATCHED and is
+// still marked by a later snoop.
+class iocb_test_read_resend extends iocb_directed_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.mem_latency_min = 10;
+    env.cfg.mem_latency_max = 30;
+    env.cfg.own_latency_min = 10;
+    env.cfg.own_latency_max = 30;
+  endfunction
+
+  virtual task run();
+    env.home.log_enable = 1;
+    no_backpressure();
+    env.wait_link();
+    for (int round = 0; round < 4; round++) begin
+      if (round == 2) random_backpressure();
+      resend_after_order_point(test_line(1, 8 * round + 1), test_line(2, 8 * round + 'h31));
+      resend_before_order_point(test_line(1, 8 * round + 3), test_line(2, 8 * round + 'h33));
+    end
+  endtask
+
+  task start_retried_read(bit [41:0] blocker, bit [41:0] line);
+    env.home.retry_next(line);
+    env.home.hold_credit_grant(line);
+    hold_stream(blocker);
+    env.send(line_burst(0, 1, line, 1));
+    wait_event(HOME_LOG_RSP_OUT, line, 1, "the RETRY of the watched read", IOCB_RSP_RETRY);
+    env.wait_cycles(5);
+  endtask
+
+  function void check_resend(string name, bit [41:0] line, bit [3:0] opcode);
+    home_event_list requests = events(HOME_LOG_RREQ, line);
+    if (requests.size() < 2) begin
+      env.fail($sformatf("%s: read of line %h was not sent again", name, line));
+      return;
+    end
+    if (requests[0].opcode != IOCB_REQ_READ_WATCHED || !requests[0].allow_retry)
+      env.fail($sformatf("%s: first read of line %h has opcode %0d allow_retry %0d", name, line, requests[0].opcode,
+                         requests[0].allow_retry));
+    if (requests[1].opcode != opcode || requests[1].allow_retry || requests[1].txn != requests[0].txn)
+      env.fail($sformatf("%s: resend of line %h has opcode %0d allow_retry %0d txn %h, expected opcode %0d txn %h",
+                         name, line, requests[1].opcode, requests[1].allow_retry, requests[1].txn, opcode,
+                         requests[0].txn));
+  endfunction
+
+  task resend_after_order_point(bit [41:0] blocker, bit [41:0] line);
+    start_retried_read(blocker, line);
+    env.home.release_grants(blocker);
+    wait_event(HOME_LOG_DAT_IN, blocker, 1, "the write-back of the older write");
+    env.wait_cycles(20);
+    env.home.release_credit_grant(line);
+    wait_quiet_bounded("the resent read");
+    check_resend("resend after the ordering point", line, IOCB_REQ_READ_ONCE);
+    if (count(HOME_LOG_RREQ, line) != 2)
+      env.fail($sformatf("read of line %h sent %0d times, expected 2", line, count(HOME_LOG_RREQ, line)));
+  endtask
+
+  task resend_before_order_point(bit [41:0] blocker, bit [41:0] line);
+    bit [511:0]     value = random_line();
+    home_event_list requests;
+    int             commit_cycle;
+
+    start_retried_read(blocker, line);
+    env.home.release_credit_grant(line);
+    wait_event(HOME_LOG_DAT_OUT, line, 1, "the answer to the resent read");
+    env.wait_cycles(10);
+    check_resend("resend before the ordering point", line, IOCB_REQ_READ_WATCHED);
+
+    env.cpu[0].write_line(line, value);
+    cpu_wrote(line, value);
+    release_stream(blocker, commit_cycle);
+    requests = events(HOME_LOG_RREQ, line);
+    if (requests.size() != 3 || requests[2].opcode != IOCB_REQ_READ_ONCE || !requests[2].allow_retry
+        || requests[2].cycle < commit_cycle)
+      env.fail($sformatf("read of line %h sent %0d times, expected a third send as a replay after cycle %0d", line,
+                         requests.size(), commit_cycle));
+  endtask
+endclass
+
 // A read tracker times out while the home holds its request. The line
 // returns SLVERR with zero data in its place, the late answer is dropped,
 // and the tracker serves later reads.

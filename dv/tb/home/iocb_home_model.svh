@@ -97,6 +97,9 @@ class home_model;
   home_request late_data[$];                 // data messages taken behind a held write-back
   bit          credit_held[4];               // credit returns of the channel wait
   int          grants_by_line[bit [41:0]];
+  bit          retry_next_request[bit [41:0]];  // the next first request of the line gets RETRY
+  bit          credit_grant_held[bit [41:0]];   // the CREDIT_GRANT for a retry of the line waits
+  int          held_credit_grants[bit [41:0]];  // home * 2 + class of a held CREDIT_GRANT
 
   function new(virtual iocb_fabric_if vif, home_config cfg);
     this.vif = vif;
@@ -725,7 +728,8 @@ class home_model;
     if (write_lane) write_waiting[request.home].push_back(request);
 
     // SCHEDULE
-    if (request.allow_retry && chance(cfg.retry_percent)) begin
+    if (request.allow_retry && (chance(cfg.retry_percent) || retry_next_request.exists(request.line))) begin
+      retry_next_request.delete(request.line);
       request.retry = 1;
       request.due = now + home_config::pick(1, 3);
       due_list[request.due].push_back(request);
@@ -1189,7 +1193,10 @@ class home_model;
         end else begin
           retried[message.home][lane].push_back(message.request);
         end
-        if (!message.request.early_grant)
+        if (message.request.early_grant) return;
+        if (credit_grant_held.exists(message.request.line))
+          held_credit_grants[message.request.line] = message.home * 2 + lane;
+        else
           credit_grant_due[now + home_config::pick(cfg.credit_grant_delay_min, cfg.credit_grant_delay_max)]
               .push_back(message.home * 2 + lane);
         return;
@@ -1283,6 +1290,21 @@ class home_model;
     end
   endfunction
 
+  function void retry_next(bit [41:0] line);
+    retry_next_request[line] = 1;
+  endfunction
+
+  function void hold_credit_grant(bit [41:0] line);
+    credit_grant_held[line] = 1;
+  endfunction
+
+  function void release_credit_grant(bit [41:0] line);
+    credit_grant_held.delete(line);
+    if (!held_credit_grants.exists(line)) return;
+    credit_grant_due[now + 1].push_back(held_credit_grants[line]);
+    held_credit_grants.delete(line);
+  endfunction
+
   function void hold_credits(home_channel_e channel);
     credit_held[channel] = 1;
   endfunction
@@ -1314,6 +1336,10 @@ class home_model;
           $display("home model: line %h left with owner %s, %0d requests waiting, CPU operation %0d",
                    line, lines[line].owner.name(), lines[line].waiting.size(), lines[line].active != null);
       end
+    end
+    if (held_credit_grants.size() > 0) begin
+      ok = 0;
+      $display("home model: %0d credit grants held back and never sent", held_credit_grants.size());
     end
     if (late_data.size() > 0) begin
       ok = 0;
