@@ -25,8 +25,10 @@ class cpu_cache;
     wait_done(operation);
   endtask
 
-  task write_line(bit [41:0] line, bit [511:0] data);
-    cpu_operation operation = home.cpu_submit(CPU_WRITE, id, line, data);
+  // Only the masked bytes change. A line kept dirty stays in this CPU until
+  // the home collects it for another agent.
+  task write_line(bit [41:0] line, bit [511:0] data, bit [63:0] mask = '1, bit keep_dirty = 0);
+    cpu_operation operation = home.cpu_submit(CPU_WRITE, id, line, data, mask, keep_dirty);
     wait_done(operation);
   endtask
 

@@ -18,6 +18,9 @@ class home_config;
   int credit_grant_delay_max = 40;
   int credit_return_delay_min = 1;
   int credit_return_delay_max = 4;
+  int data_credit_delay_min = 0;        // outbound data credits only, 0 keeps the delay above
+  int data_credit_delay_max = 0;
+  int slow_lines[bit [41:0]];           // extra ownership and memory latency per line
 
   // CREDITS GIVEN AT LINK UP
   int rreq_credits = 16;
@@ -73,6 +76,10 @@ class home_config;
 
   function void set_read_poison(bit [41:0] line);
     read_poison[line] = 1;
+  endfunction
+
+  function int line_delay(bit [41:0] line);
+    return slow_lines.exists(line) ? slow_lines[line] : 0;
   endfunction
 
   static function int pick(int low, int high);

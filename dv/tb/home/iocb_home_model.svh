@@ -27,6 +27,13 @@ class home_model;
   int link_ups;
   int reverse_batches;
   int reserved_data_messages;
+  int reserved_run;                     // write-backs on reserved credits since the last data credit came back
+  int reserved_run_max;
+  int share_releases;
+  int dirty_grants;                     // OWN_NODATA grants after a dirty CPU copy was collected
+  int dirty_releases;
+  int acks_after_write_back;
+  int cpu_writes;
 
   int now;
 
@@ -39,6 +46,7 @@ class home_model;
   home_line     marked_lines[$];
   home_line     busy_lines[$];
   cpu_operation cpu_incoming[$];
+  cpu_event     cpu_events[$];          // taken by the reference model every cycle
 
   // TRANSACTIONS
   home_txn     txns[int];
@@ -57,6 +65,7 @@ class home_model;
 
   // SNOOPS
   home_line snoops_out[int];            // home * 256 + snoop ID
+  home_line write_backs_owed[$];
   bit [7:0] next_snoop_id[16];
   bit       snoop_late[int];
   int       snoop_open;                 // snoop credits given minus snoop responses (N)
@@ -279,6 +288,7 @@ class home_model;
       entry.sharer = 0;
       entry.ack_pending = 0;
       entry.grant_sent = 0;
+      entry.write_back_due = -1;
       entry.snoop_queued = 0;
       entry.snoop_sent = 0;
       entry.waiting.delete();
@@ -294,6 +304,7 @@ class home_model;
     credit_grant_due.delete();
     snoops_out.delete();
     snoop_late.delete();
+    write_backs_owed.delete();
     for (int home = 0; home < 16; home++) begin
       write_waiting[home].delete();
       snp_queue[home].delete();
@@ -349,7 +360,10 @@ class home_model;
     message_seen[channel] = 1;
     if (bridge_hand[channel] < 1) error($sformatf("%s sent without a credit", what));
     else bridge_hand[channel]--;
-    due = now + home_config::pick(cfg.credit_return_delay_min, cfg.credit_return_delay_max);
+    if (channel == HOME_CHANNEL_DAT && cfg.data_credit_delay_max > 0)
+      due = now + home_config::pick(cfg.data_credit_delay_min, cfg.data_credit_delay_max);
+    else
+      due = now + home_config::pick(cfg.credit_return_delay_min, cfg.credit_return_delay_max);
     credit_due[channel][due] = credit_due[channel].exists(due) ? credit_due[channel][due] + 1 : 1;
   endfunction
 
@@ -400,12 +414,18 @@ class home_model;
     request.arrival = now;
 
     if (bridge_hand[HOME_CHANNEL_DAT] <= cfg.snoop_depth) begin
+      // A held snoop may be answered before its write-back leaves.
       bit parked = request.opcode inside {IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL} && !request.comp
-          && lines.exists(request.line) && lines[request.line].snoop_sent;
+          && lines.exists(request.line)
+          && (lines[request.line].snoop_sent || lines[request.line].write_back_due >= 0);
       if (!parked)
         error($sformatf("data message (opcode %0d, line %h) took one of the %0d reserved data credits",
                         request.opcode, request.line, cfg.snoop_depth));
-      else reserved_data_messages++;
+      else begin
+        reserved_data_messages++;
+        reserved_run++;
+        if (reserved_run > reserved_run_max) reserved_run_max = reserved_run;
+      end
     end
     consume(HOME_CHANNEL_DAT, $sformatf("data message (opcode %0d, line %h)", request.opcode, request.line));
     check_home(request.line, request.home, "data message");
@@ -437,6 +457,9 @@ class home_model;
     record = txns[int'(request.txn)];
     if (!record.grant_sent)
       error($sformatf("write-back of line %h on txn %h before its grant was sent", request.line, request.txn));
+    else if (now < record.grant_cycle + 2)
+      error($sformatf("write-back of line %h on txn %h in the cycle its grant arrived", request.line, request.txn));
+    if (pending_acks.exists(int'(request.txn))) acks_after_write_back++;
     if (record.target.line != request.line) begin
       error($sformatf("write-back of line %h on txn %h, which owns line %h", request.line, request.txn,
                       record.target.line));
@@ -452,6 +475,9 @@ class home_model;
 
     write_bytes(request.line, request.data, mask, request.poison);
     write_backs++;
+    entry.write_backs++;
+    entry.write_back_due = -1;
+    entry.collected = 0;
     entry.owner = OWNER_NONE;
     entry.sharer = 0;
     entry.grant_sent = 0;
@@ -623,11 +649,20 @@ class home_model;
     entry.snoop_queued = 0;
     entry.sharer = 0;
 
+    // An owner that answers invalid has committed, so its write-back is
+    // due within the answer bound of the snoop.
+    if (opcode == IOCB_RSP_SNOOP_INVALID && entry.owner == OWNER_BRIDGE && !entry.write_back_since_snoop) begin
+      entry.write_back_due = entry.snoop_cycle + SNOOP_ANSWER_LIMIT;
+      write_backs_owed.push_back(entry);
+    end
+
     if (opcode == IOCB_RSP_SNOOP_RELEASED) begin
       if (entry.owner != OWNER_BRIDGE) begin
         error($sformatf("SNOOP_RELEASED for line %h, which the bridge does not own", entry.line));
       end else begin
         releases++;
+        if (entry.snoop_opcode == IOCB_SNP_SHARE) share_releases++;
+        if (entry.dirty_grant) dirty_releases++;
         entry.owner = OWNER_NONE;
         entry.grant_sent = 0;
         if (txns.exists(int'(entry.owner_txn))) txns.delete(int'(entry.owner_txn));
@@ -702,11 +737,11 @@ class home_model;
       request.due = now + home_config::pick(1, 3);
       due_list[request.due].push_back(request);
     end else if (write_lane && cfg.reverse_grants > 0) begin
-      request.due = now + latency(1);
+      request.due = now + latency(1) + cfg.line_delay(request.line);
       reverse_batch.push_back(request);
       last_write_arrival = now;
     end else begin
-      request.due = now + latency(write_lane);
+      request.due = now + latency(write_lane) + cfg.line_delay(request.line);
       due_list[request.due].push_back(request);
     end
   endfunction
@@ -831,15 +866,36 @@ class home_model;
     end
   endfunction
 
-  function bit can_answer(home_line entry);
+  // A dirty CPU copy is collected before the line is answered, so memory
+  // is current even for OWN_NODATA, which carries no data.
+  function bit ready_to_answer(home_line entry);
+    if (entry.active == null && entry.owner == OWNER_CPU && entry.dirty) collect(entry);
     return entry.active == null && entry.owner == OWNER_NONE;
+  endfunction
+
+  function void collect(home_line entry);
+    memory[entry.line] = entry.cpu_data;
+    memory_poison[entry.line] = entry.cpu_poison;
+    entry.dirty = 0;
+    entry.collected = 1;
+    entry.owner = OWNER_NONE;
+  endfunction
+
+  // CPUs write back every modified line, as at the end of a test.
+  function void flush_cpu_lines();
+    foreach (lines[line])
+      if (lines[line].dirty && lines[line].active == null) collect(lines[line]);
+  endfunction
+
+  function int line_changes(bit [41:0] line);
+    return lines.exists(line) ? lines[line].write_backs + lines[line].cpu_writes : 0;
   endfunction
 
   function void answer_marked_lines();
     while (marked_lines.size() > 0) begin
       home_line entry = marked_lines.pop_front();
       entry.marked = 0;
-      for (int index = 0; index < entry.waiting.size() && can_answer(entry); ) begin
+      for (int index = 0; index < entry.waiting.size() && ready_to_answer(entry); ) begin
         void'(answer(entry, entry.waiting[index]));
         entry.waiting.delete(index);
       end
@@ -878,6 +934,9 @@ class home_model;
         message.error = cfg.grant_error.exists(request.line) ? cfg.grant_error[request.line] : 0;
         entry.owner = OWNER_BRIDGE;
         entry.owner_txn = request.txn;
+        entry.dirty_grant = entry.collected && request.opcode == IOCB_REQ_OWN_NODATA;
+        if (entry.dirty_grant) dirty_grants++;
+        entry.collected = 0;
         entry.grant_serial = grant.serial;
         entry.grant_sent = 0;
         entry.ack_pending = 1;
@@ -916,7 +975,7 @@ class home_model;
     request = reverse_release[0];
     if (now < request.due) return;
     entry = get_line(request.line);
-    if (!can_answer(entry)) return;
+    if (!ready_to_answer(entry)) return;
     void'(reverse_release.pop_front());
     if (retry_oldest(request)) begin
       send_retry(request);
@@ -927,12 +986,15 @@ class home_model;
   endfunction
 
   // CPU OPERATIONS
-  function cpu_operation cpu_submit(cpu_operation_e kind, int cpu, bit [41:0] line, bit [511:0] data);
+  function cpu_operation cpu_submit(cpu_operation_e kind, int cpu, bit [41:0] line, bit [511:0] data,
+                                    bit [63:0] mask = '1, bit keep_dirty = 0);
     cpu_operation operation = new();
     operation.kind = kind;
     operation.cpu = cpu;
     operation.line = line;
     operation.data = data;
+    operation.mask = mask;
+    operation.keep_dirty = keep_dirty;
     operation.due = now + home_config::pick(cfg.cpu_latency_min, cfg.cpu_latency_max);
     cpu_incoming.push_back(operation);
     return operation;
@@ -981,6 +1043,7 @@ class home_model;
     cpu_operation operation = entry.active;
 
     if (operation.phase == CPU_START) begin
+      if (entry.owner == OWNER_CPU && entry.dirty) collect(entry);
       if (entry.owner == OWNER_BRIDGE) begin
         if (!entry.grant_sent || entry.ack_pending) return 0;
         send_snoop(entry, (operation.kind == CPU_READ && chance(cfg.share_snoop_percent)) ? IOCB_SNP_SHARE
@@ -1001,28 +1064,62 @@ class home_model;
         case (operation.kind)
           CPU_READ: begin
             operation.data = line_data(entry.line);
+            note_cpu_event(CPU_EVENT_READ, operation, entry, operation.data);
             return 1;
           end
           CPU_STEAL: begin
             entry.owner = OWNER_CPU;
             operation.hold_until = now + home_config::pick(cfg.steal_hold_min, cfg.steal_hold_max);
           end
-          default: begin
-            entry.owner = OWNER_CPU;
-            write_bytes(entry.line, operation.data, '1, 0);
-            operation.hold_until = now + home_config::pick(1, 3);
-          end
+          default: cpu_write(entry, operation);
         endcase
         operation.phase = CPU_HOLD;
         return 0;
       end
       CPU_HOLD: begin
         if (now < operation.hold_until) return 0;
-        entry.owner = OWNER_NONE;
+        if (!entry.dirty) entry.owner = OWNER_NONE;
         return 1;
       end
       default: return 0;
     endcase
+  endfunction
+
+  // A write merges its bytes into the current line. A line kept dirty stays
+  // with the CPU until the home collects it.
+  function void cpu_write(home_line entry, cpu_operation operation);
+    bit [511:0] prior = line_data(entry.line);
+    bit [511:0] value = prior;
+    bit         poison = (operation.mask != '1) && line_poison(entry.line);
+
+    for (int offset = 0; offset < 64; offset++)
+      if (operation.mask[offset]) value[8*offset+:8] = operation.data[8*offset+:8];
+    note_cpu_event(CPU_EVENT_WRITE, operation, entry, value, prior);
+    entry.owner = OWNER_CPU;
+    entry.cpu_writes++;
+    cpu_writes++;
+    if (operation.keep_dirty) begin
+      entry.dirty = 1;
+      entry.cpu_data = value;
+      entry.cpu_poison = poison;
+    end else begin
+      write_bytes(entry.line, value, '1, poison);
+    end
+    operation.hold_until = now + home_config::pick(1, 3);
+  endfunction
+
+  function void note_cpu_event(cpu_event_e kind, cpu_operation operation, home_line entry, bit [511:0] data,
+                               bit [511:0] prior = '0);
+    cpu_event event_record = new();
+    event_record.kind = kind;
+    event_record.cpu = operation.cpu;
+    event_record.line = entry.line;
+    event_record.prior = (kind == CPU_EVENT_READ) ? data : prior;
+    event_record.data = data;
+    event_record.mask = operation.mask;
+    event_record.write_backs = entry.write_backs;
+    event_record.cpu_writes = entry.cpu_writes;
+    cpu_events.push_back(event_record);
   endfunction
 
   function void send_snoop(home_line entry, bit [3:0] opcode);
@@ -1041,6 +1138,7 @@ class home_model;
     message.snoop_id = 8'(key % 256);
     message.target = entry;
     entry.snoop_queued = 1;
+    entry.snoop_opcode = opcode;
     entry.snoop_id = message.snoop_id;
     entry.snoop_home = home;
     snoops_out[key] = entry;
@@ -1048,6 +1146,16 @@ class home_model;
   endfunction
 
   function void check_snoop_timeouts();
+    for (int index = 0; index < write_backs_owed.size(); ) begin
+      home_line entry = write_backs_owed[index];
+      if (entry.write_back_due >= 0 && now - 1 > entry.write_back_due) begin
+        error($sformatf("SNOOP_INVALID for line %h came from its owner, and no write-back followed within %0d cycles of the snoop",
+                        entry.line, SNOOP_ANSWER_LIMIT));
+        entry.write_back_due = -1;
+      end
+      if (entry.write_back_due < 0) write_backs_owed.delete(index);
+      else index++;
+    end
     foreach (snoops_out[key]) begin
       home_line entry = snoops_out[key];
       if (entry.snoop_sent && !snoop_late.exists(key) && now - 1 - entry.snoop_cycle >= SNOOP_ANSWER_LIMIT) begin
@@ -1085,6 +1193,7 @@ class home_model;
           && bridge_hand[channel] < CREDIT_MAX;
       if (pulse_driven[channel]) owed[channel]--;
     end
+    if (pulse_driven[HOME_CHANNEL_DAT]) reserved_run = 0;
     if (trace && (pulse_driven[0] || pulse_driven[1] || pulse_driven[2] || pulse_driven[3]))
       $display("%0d home: credits read lane %0d write lane %0d data %0d response %0d", now, pulse_driven[0],
                pulse_driven[1], pulse_driven[2], pulse_driven[3]);
@@ -1170,7 +1279,10 @@ class home_model;
     if (message.grant != null) begin
       home_line entry = message.grant.target;
       if (entry.grant_serial == message.grant.serial) entry.grant_sent = 1;
-      if (txns.exists(int'(message.txn))) txns[int'(message.txn)].grant_sent = 1;
+      if (txns.exists(int'(message.txn))) begin
+        txns[int'(message.txn)].grant_sent = 1;
+        txns[int'(message.txn)].grant_cycle = now;
+      end
       pending_acks[int'(message.txn)].push_back(message.grant);
       mark(entry);
     end else if (txns.exists(int'(message.txn))) begin
@@ -1231,8 +1343,10 @@ class home_model;
              read_requests, write_requests, grants, retries, credit_grants);
     $display("home model: %0d write-backs, %0d device writes, %0d atomics, %0d snoops (slowest %0d cycles), %0d releases",
              write_backs, device_writes, atomics, snoop_count, snoop_latency_max, releases);
-    $display("home model: %0d link ups, %0d reverse batches, %0d write-backs on reserved credits, %0d errors",
-             link_ups, reverse_batches, reserved_data_messages, errors);
+    $display("home model: %0d link ups, %0d reverse batches, %0d write-backs on reserved credits (%0d at most between data credits), %0d errors",
+             link_ups, reverse_batches, reserved_data_messages, reserved_run_max, errors);
+    $display("home model: %0d CPU writes, %0d grants after a dirty copy, %0d releases after SNP_SHARE, %0d of dirty grants, %0d acknowledgements after the write-back",
+             cpu_writes, dirty_grants, share_releases, dirty_releases, acks_after_write_back);
     $display("home model: bridge holds %0d read lane, %0d write lane, %0d data and %0d response credits",
              bridge_hand[HOME_CHANNEL_RREQ], bridge_hand[HOME_CHANNEL_WREQ], bridge_hand[HOME_CHANNEL_DAT],
              bridge_hand[HOME_CHANNEL_RSP]);

@@ -1,6 +1,11 @@
 typedef class cpu_operation;
 
 typedef enum int {
+  CPU_EVENT_READ,
+  CPU_EVENT_WRITE
+} cpu_event_e;
+
+typedef enum int {
   OWNER_NONE,
   OWNER_BRIDGE,
   OWNER_CPU
@@ -78,7 +83,18 @@ class home_line;
   int          snoop_cycle;
   bit [7:0]    snoop_id;
   int          snoop_home;
+  bit [3:0]    snoop_opcode;
   bit          write_back_since_snoop;
+  int          write_back_due = -1;     // SNOOP_INVALID came from the owner before its write-back
+
+  // CPU COPY AND HISTORY
+  bit          dirty;                   // a CPU holds the line modified
+  bit [511:0]  cpu_data;
+  bit          cpu_poison;
+  bit          collected;               // dirty copy taken back since the last grant
+  bit          dirty_grant;             // the current grant followed a collected dirty copy
+  int          write_backs;             // comp 0 write-backs applied
+  int          cpu_writes;
 
   cpu_operation active;
   cpu_operation cpu_queue[$];
@@ -91,6 +107,8 @@ class cpu_operation;
   int             cpu;
   bit [41:0]      line;
   bit [511:0]     data;
+  bit [63:0]      mask = '1;
+  bit             keep_dirty;
   int             due;
   cpu_phase_e     phase = CPU_START;
   int             hold_until;
@@ -102,6 +120,21 @@ class home_txn;
   home_request request;
   home_line    target;
   bit          grant_sent;
+  int          grant_cycle;
+endclass
+
+// A CPU read or write as it took effect at the home, with the number of
+// earlier changes to its line, so that the reference model can place it
+// among the bridge's write-backs.
+class cpu_event;
+  cpu_event_e kind;
+  int         cpu;
+  bit [41:0]  line;
+  bit [511:0] prior;
+  bit [511:0] data;
+  bit [63:0]  mask;
+  int         write_backs;
+  int         cpu_writes;
 endclass
 
 class home_grant;
