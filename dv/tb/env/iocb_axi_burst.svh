@@ -32,6 +32,10 @@ class iocb_axi_burst;
   int         accept_cycle;
   iocb_line_op ops[$];
 
+  // Filled by the scoreboard
+  bit         done;                     // B seen, or the last R beat
+  bit [511:0] line_data[$];             // read data of each line operation, by line offset
+
   function new(bit is_write, int bus_bytes);
     this.is_write = is_write;
     this.bus_bytes = bus_bytes;

@@ -38,6 +38,8 @@ class iocb_env;
   int rreq_count;
   int rreq_last_cycle = -1;
   int link_up_cycle = -1;
+  bit [41:0] snoop_line[int];           // home * 256 + snoop ID
+  int        snoop_cycle[int];
 
   function new(virtual iocb_axi_if axi_vif, virtual iocb_apb_if apb_vif,
                virtual iocb_fabric_if fabric_vif, int data_width, int id_width,
@@ -84,8 +86,13 @@ class iocb_env;
       in_reset = 0;
       reset_done_cycle = cycle;
     end
-    master.tick(cycle);
     if (trace) trace_fabric();
+
+    // Changes to memory are taken before B and R of the same cycle, so that
+    // a response in the cycle of its commit is not mistaken for an early one.
+    model.cycle = cycle;
+    model.take_cpu_events();
+    while (model.problems.size() > 0) fail($sformatf("cycle %0d: %s", cycle, model.problems.pop_front()));
 
     if (fabric_vif.m_fab_link_req && fabric_vif.m_fab_link_ack && link_up_cycle < 0)
       link_up_cycle = cycle;
@@ -100,8 +107,21 @@ class iocb_env;
                                          fabric_vif.m_fab_dat_poison);
       if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
     end
-    if (fabric_vif.m_fab_rsp_valid && fabric_vif.m_fab_rsp_opcode == IOCB_RSP_SNOOP_RELEASED)
+    master.tick(cycle);
+
+    if (fabric_vif.s_fab_snp_valid) begin
+      int key = int'(fabric_vif.s_fab_snp_home) * 256 + int'(fabric_vif.s_fab_snp_id);
+      snoop_line[key] = fabric_vif.s_fab_snp_addr;
+      snoop_cycle[key] = cycle;
+    end
+    if (fabric_vif.m_fab_rsp_valid && fabric_vif.m_fab_rsp_opcode == IOCB_RSP_SNOOP_RELEASED) begin
+      int key = int'(fabric_vif.m_fab_rsp_home) * 256 + int'(fabric_vif.m_fab_rsp_snoop_id);
       released_snoops++;
+      if (snoop_line.exists(key)) begin
+        string message = model.release_problem(snoop_line[key], snoop_cycle[key]);
+        if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+      end
+    end
     if (fabric_vif.s_fab_rsp_valid && fabric_vif.s_fab_rsp_opcode == IOCB_RSP_RETRY) begin
       if (fabric_vif.s_fab_rsp_txn[IOCB_TXN_READ_BIT]) read_retries++;
       else write_retries++;
@@ -254,6 +274,7 @@ class iocb_env;
 
   function void final_checks();
     string message;
+    home.flush_cpu_lines();
     scoreboard.report_leftovers();
     if (home.snoop_latency_max > snoop_limit)
       fail($sformatf("a snoop took %0d cycles to answer, above %0d", home.snoop_latency_max, snoop_limit));

@@ -5,6 +5,9 @@ class iocb_write_record;
   bit         ido;
   bit         relaxed;
   bit         committed;
+  int         commit_cycle;             // write-back, or for a CPU write the cycle it was seen
+  bit         cpu;                      // a CPU write placed among the bridge's commits
+  bit         device;
   int         serial;
   longint     order;
   int         accept_cycle;
@@ -41,8 +44,12 @@ class iocb_ref_model;
 
   longint     order_counter;
   iocb_write_record uncommitted[$];     // in order of acceptance
+  iocb_write_record id_writes[int][$];  // per AXI ID, in order of acceptance
   longint     barriers[$];
   int         commits;
+  int         cycle;                    // kept by the environment
+  string      problems[$];              // found between environment cycles, reported by it
+  int         change_offset[bit [41:0]];  // line changes at the home before the last reset
 
   function new(home_model home, int bus_bytes, int id_width);
     this.home = home;
@@ -51,9 +58,12 @@ class iocb_ref_model;
     foreach (region[n]) region[n] = new();
   endfunction
 
-  // First touch of a line takes its contents from the home.
+  // First touch of a line takes its contents from the home. CPU writes that
+  // the home made in this cycle are placed first, because home memory
+  // already holds them.
   function void touch(bit [41:0] line);
     bit [511:0] value;
+    take_cpu_events();
     if (base.exists(line)) return;
     for (int offset = 0; offset < 64; offset++)
       value[8*offset+:8] = home.mem_read({line, 6'(offset)});
@@ -72,6 +82,7 @@ class iocb_ref_model;
     base[line] = value;
     base_poison[line] = 0;
     history.delete(line);
+    change_offset[line] = home.line_changes(line);
   endfunction
 
   // ADDRESS MAP
@@ -135,6 +146,7 @@ class iocb_ref_model;
       bit grant_poison;
       touch(op.line);
       record.line = op.line;
+      record.device = decode(burst.addr) == IOCB_RTYPE_DEVICE;
       record.id = burst.id;
       record.tag = burst.tag;
       record.ido = burst.ido;
@@ -153,6 +165,7 @@ class iocb_ref_model;
       if (grant_poison) result = worse(result, IOCB_RESP_SLVERR);
       history[op.line].push_back(record);
       uncommitted.push_back(record);
+      id_writes[burst.id].push_back(record);
     end
     return result;
   endfunction
@@ -179,6 +192,7 @@ class iocb_ref_model;
     if (index < 0) return $sformatf("write-back of line %h with no uncommitted write", line);
     record = history[line][index];
     record.committed = 1;
+    record.commit_cycle = cycle;
     commits++;
     foreach (uncommitted[n]) begin
       if (uncommitted[n] == record) begin
@@ -213,6 +227,157 @@ class iocb_ref_model;
       if (barriers[n] < record.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
         return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
                          line, uncommitted[0].line);
+    end
+    return "";
+  endfunction
+
+  // ORDERING POINTS
+  // Does an older write on the list of a request without or with ID-based
+  // ordering stand before it?
+  static function bit on_list(iocb_write_record older, int id, bit ido, bit [15:0] tag);
+    return older.id == id && (!ido || older.tag == tag);
+  endfunction
+
+  // Cycle of the last commit among the writes that a read is ordered after,
+  // or -1 with the reason when one of them has not committed or cannot be
+  // followed here (device writes complete without a write-back).
+  function int order_point(iocb_axi_burst burst, output string problem);
+    int point = burst.accept_cycle;
+    problem = "";
+    if (burst.relaxed || !id_writes.exists(burst.id)) return point;
+    foreach (id_writes[burst.id][n]) begin
+      iocb_write_record older = id_writes[burst.id][n];
+      if (older.order > burst.accept_order) break;
+      if (!on_list(older, burst.id, burst.ido, burst.tag)) continue;
+      if (older.device) return -1;
+      if (!older.committed) begin
+        problem = $sformatf("older write of its stream to line %h has not committed", older.line);
+        return -1;
+      end
+      if (older.commit_cycle > point) point = older.commit_cycle;
+    end
+    return point;
+  endfunction
+
+  // Lowest version of a line that a read may return once its ordering point
+  // has passed. Every change to the line before that point would have marked
+  // a watched read, so it must be seen, except a write accepted after the
+  // read. CPU writes are seen a cycle late here and get two cycles of slack.
+  function int ordered_version(bit [41:0] line, iocb_axi_burst burst, int point);
+    int lowest = 0;
+    if (!history.exists(line)) return 0;
+    foreach (history[line][k]) begin
+      iocb_write_record record = history[line][k];
+      if (record.cpu ? record.commit_cycle < point - 2
+                     : record.committed && record.commit_cycle < point && record.order < burst.accept_order)
+        lowest = k + 1;
+    end
+    return lowest;
+  endfunction
+
+  // B of a write burst, or of a barrier, before the writes it waits for
+  // have committed.
+  function string b_problem(iocb_axi_burst burst);
+    foreach (uncommitted[n]) begin
+      iocb_write_record record = uncommitted[n];
+      if (record.device) continue;
+      if (record.serial == burst.serial)
+        return $sformatf("B of %s before its write to line %h committed", burst.describe(), record.line);
+      if (burst.opcode == IOCB_AXOP_BARRIER && record.order < burst.accept_order)
+        return $sformatf("B of barrier %s before the older write to line %h committed", burst.describe(),
+                         record.line);
+    end
+    return "";
+  endfunction
+
+  // A granted write that may commit must hold a snoop, never release it.
+  // The write is the oldest uncommitted one of its line, and it may commit
+  // when it is relaxed or its list was empty a few cycles before the snoop
+  // arrived, with no unfinished barrier ahead.
+  function string release_problem(bit [41:0] line, int snoop_cycle);
+    localparam int SETTLE_CYCLES = 4;
+    iocb_write_record owner;
+    int last_commit = -1;
+
+    if (!history.exists(line)) return "";
+    foreach (history[line][k]) begin
+      if (!history[line][k].committed) begin
+        owner = history[line][k];
+        break;
+      end
+    end
+    if (owner == null) return "";
+    foreach (barriers[n]) begin
+      if (barriers[n] < owner.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
+        return "";
+    end
+    if (!owner.relaxed) begin
+      foreach (id_writes[owner.id][n]) begin
+        iocb_write_record older = id_writes[owner.id][n];
+        if (older.order >= owner.order) break;
+        if (!on_list(older, owner.id, owner.ido, owner.tag)) continue;
+        if (!older.committed) return "";
+        if (older.commit_cycle > last_commit) last_commit = older.commit_cycle;
+      end
+    end
+    if (last_commit >= snoop_cycle - SETTLE_CYCLES) return "";
+    return $sformatf("SNOOP_RELEASED for line %h, whose write (id %0h tag %0h relaxed %0d) could commit: its stream had nothing older uncommitted since cycle %0d, and the snoop came in cycle %0d",
+                     line, owner.id, owner.tag, owner.relaxed, last_commit, snoop_cycle);
+  endfunction
+
+  // CPU WRITES AND READS
+  function void take_cpu_events();
+    while (home.cpu_events.size() > 0) begin
+      string message = cpu_event_seen(home.cpu_events.pop_front());
+      if (message != "") problems.push_back(message);
+    end
+  endfunction
+
+  // The home counts the changes to a line before each CPU access, which
+  // places a CPU write in the line history and gives a CPU read its one
+  // expected version.
+  function string cpu_event_seen(cpu_event event_record);
+    bit [41:0]  line = event_record.line;
+    int         position;
+    bit [511:0] value;
+    bit         poison;
+
+    if (!base.exists(line)) begin
+      base[line] = event_record.prior;
+      base_poison[line] = 0;
+    end
+    position = event_record.write_backs + event_record.cpu_writes
+        - (change_offset.exists(line) ? change_offset[line] : 0);
+    if (position < 0 || position > versions(line))
+      return $sformatf("cpu%0d access to line %h after %0d changes, but the line has %0d writes", event_record.cpu,
+                       line, position, versions(line));
+    version(line, position, value, poison);
+
+    if (event_record.kind == CPU_EVENT_READ) begin
+      if (value != event_record.data)
+        return $sformatf("cpu%0d read line %h as %h, expected %h after %0d changes", event_record.cpu, line,
+                         event_record.data, value, position);
+      return "";
+    end
+
+    if (value != event_record.prior)
+      return $sformatf("cpu%0d wrote line %h over %h, expected %h after %0d changes", event_record.cpu, line,
+                       event_record.prior, value, position);
+    begin
+      iocb_write_record record = new();
+      record.cpu = 1;
+      record.committed = 1;
+      record.commit_cycle = cycle;
+      record.accept_cycle = cycle;
+      record.id = -1;
+      record.serial = -1;
+      record.order = -1;
+      record.line = line;
+      record.mask = event_record.mask;
+      record.data = event_record.data;
+      record.poison = (event_record.mask != '1) && poison;
+      if (!history.exists(line)) history[line] = {};
+      history[line].insert(position, record);
     end
     return "";
   endfunction
@@ -314,9 +479,11 @@ class iocb_ref_model;
       end
       base[line] = seen;
       history.delete(line);
+      change_offset[line] = home.line_changes(line);
     end
     b_done.delete();
     uncommitted.delete();
+    id_writes.delete();
     barriers.delete();
     return mismatches;
   endfunction

@@ -2,6 +2,7 @@ class iocb_read_expect;
   iocb_axi_burst burst;
   bit [1:0]      local_resp;
   int            lowest[$];             // per line operation
+  int            order_point = -1;
   int            beat;
   int            op;
   int            op_first_cycle;
@@ -88,9 +89,14 @@ class iocb_scoreboard;
     end
     expect_b = b_expect[id].pop_front();
     model.b_done[expect_b.burst.serial] = 1;
+    expect_b.burst.done = 1;
     if (resp != expect_b.resp)
       error($sformatf("cycle %0d: B resp %0d for %s, expected %0d", cycle, resp,
                       expect_b.burst.describe(), expect_b.resp));
+    if (!model.refused(expect_b.burst)) begin
+      string problem = model.b_problem(expect_b.burst);
+      if (problem != "") error($sformatf("cycle %0d: %s", cycle, problem));
+    end
   endfunction
 
   // READ DATA
@@ -133,12 +139,14 @@ class iocb_scoreboard;
 
     if (expect_r.beat == op.first_beat + op.beats - 1) begin
       check_line(expect_r, cycle);
+      burst.line_data.push_back(expect_r.op_data);
       expect_r.op++;
     end
 
     r_burst_id = id;
     if (expect_r.beat == burst.len) begin
       void'(r_expect[id].pop_front());
+      burst.done = 1;
       r_burst_id = -1;
       r_bursts++;
     end else begin
@@ -175,6 +183,17 @@ class iocb_scoreboard;
         error($sformatf("%s: resp %0d ruser %0d, expected %0d and 0 for a read data error", where,
                         expect_r.op_resp, expect_r.op_user, expected));
       return;
+    end
+
+    // ORDERING POINT
+    if (expect_r.order_point < 0) begin
+      string problem;
+      expect_r.order_point = model.order_point(burst, problem);
+      if (problem != "") error($sformatf("%s: R data before its ordering point, %s", where, problem));
+    end
+    if (expect_r.order_point >= 0) begin
+      int ordered = model.ordered_version(line, burst, expect_r.order_point);
+      if (ordered > lowest) lowest = ordered;
     end
 
     // DATA OF AN ALLOWED VERSION
