@@ -20,6 +20,10 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
+    "litmus": begin iocb_test_litmus test = new(env); return test; end
+    "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
+    "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
+    "order_held_snoops": begin iocb_test_order_held_snoops test = new(env); return test; end
     default: return null;
   endcase
 endfunction
