@@ -192,6 +192,90 @@ unaligned write rate    top_unaligned_rate_full (256 bursts of 256 bytes
 snoop answer            every top-level test with snoops
 ======================  ==================================================
 
+Ordering and coherence
+----------------------
+
+The random tests meet few snoops, and their CPU caches never write a line
+that a stream reads. We therefore check the ordering rules directly in the
+scoreboard and the home model, in every top-level test, and add tests that
+make the rules matter.
+
+Checks
+~~~~~~
+
+* Read ordering point. When the R data of a line arrives, every older write
+  on the read's list must have committed, unless the read is relaxed. The
+  data must be at least the version of the line at the last of those
+  commits. That version counts every earlier write-back of the bridge except
+  writes accepted after the read, and every CPU write seen more than two
+  cycles earlier, because each of them marks a watched read.
+* B after commit. B of a burst must follow the write-back of each of its
+  lines, and B of a barrier the write-back of every older write. A B in the
+  cycle of the last write-back is accepted.
+* Release. SNOOP_RELEASED is an error when the oldest uncommitted write of
+  the line is relaxed, or its list held no uncommitted older write for four
+  cycles before the snoop arrived, and no unfinished barrier is ahead of it.
+* Snoop answers against ownership. The home model accepts SNOOP_RELEASED
+  only for a line it records as owned by the bridge. SNOOP_INVALID from the
+  owner before its write-back means the snoop was held, so the write-back
+  must follow within 24 cycles of the snoop and may use a reserved credit.
+* Write-back and grant. A write-back needs a grant that reached the bridge
+  in an earlier cycle. Its GRANT_ACK may come before or after it, as the
+  specification allows, and must come exactly once.
+* CPU accesses. The home model counts write-backs and CPU writes per line.
+  The reference model uses the counts to place each CPU write in the line
+  history and to check that each CPU read returns the current version. The
+  final memory image includes CPU writes, and dirty lines are written back
+  before it is read.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - What happens
+   * - top_litmus_small, _mid, _full
+     - Store buffering. A stream writes X and then reads Y while a CPU writes
+       Y and then reads X, with random gaps, lines, home tables (1 to 4
+       homes) and latencies, and a slow X in half of the rounds. Four to
+       eight lanes run in parallel. Old Y together with old X fails for a
+       read without relaxed ordering. A third of the reads are relaxed, and
+       the test prints how often they give that outcome, which is allowed.
+       The test fails if no ordered round had the CPU read old X.
+   * - top_litmus_share_small, _mid, _full
+     - As above, with a younger write of Y in the stream. The CPU first reads
+       Y, which releases that write through SNP_SHARE and takes the bridge
+       off the sharers, and then writes Y without a snoop. The read of Y must
+       still replay. The test fails if no SNP_SHARE released a write.
+   * - top_order_cpu_writers_small, _mid
+     - Three ordered token streams with observers, while both CPUs write the
+       other bytes of the same lines (half of them left dirty) and steal
+       them, and two other IDs read them. A directed phase has the bridge
+       take a dirty line with OWN_NODATA behind a slow older write and
+       release it to a CPU, whose read must see the dirty bytes (plan review
+       case S5). The test fails if no such release happened.
+   * - top_order_held_snoops_small, _mid
+     - The home gives ``SNOOP_DEPTH + 1`` data credits and returns each one
+       150 to 300 cycles late. Eight granted stream heads are stolen at once,
+       and all eight held write-backs must leave on reserved credits between
+       two credit returns, with every snoop answered within 24 cycles (plan
+       review case S6, model finding P10). Both tests fail at present and are
+       listed in ``dv/known_issues.list``, because the bridge sends B and
+       answers the snoop before the write-back of a write that has no
+       unreserved credit.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The snoop credit rule counts held snoops whose response has left before
+  their write-back, while the hold outcome answers a snoop after its
+  commit. We accept a held snoop's response before its write-back.
+* A commit is the cycle its write-back is sent, so B of a write whose
+  write-back still waits for a credit is early.
+
 Cover points to collect
 -----------------------
 
