@@ -10,6 +10,7 @@ class iocb_write_record;
   bit         device;
   int         serial;
   longint     order;
+  int         line_order;               // line operations in order, also within a burst
   int         accept_cycle;
   bit [63:0]  mask;
   bit [511:0] data;
@@ -43,6 +44,7 @@ class iocb_ref_model;
   bit         read_poison[bit [41:0]];
 
   longint     order_counter;
+  int         line_counter;
   iocb_write_record uncommitted[$];     // in order of acceptance
   iocb_write_record id_writes[int][$];  // per AXI ID, in order of acceptance
   longint     barriers[$];
@@ -153,6 +155,7 @@ class iocb_ref_model;
       record.relaxed = burst.relaxed;
       record.serial = burst.serial;
       record.order = burst.accept_order;
+      record.line_order = line_counter++;
       record.accept_cycle = cycle;
       record.mask = op.mask;
       record.data = op.data;
@@ -293,7 +296,8 @@ class iocb_ref_model;
   // A granted write that may commit must hold a snoop, never release it.
   // The write is the oldest uncommitted one of its line, and it may commit
   // when it is relaxed or its list was empty a few cycles before the snoop
-  // arrived, with no unfinished barrier ahead.
+  // arrived, with no unfinished barrier ahead. Earlier lines of its own
+  // burst count as older, as the bridge links them.
   function string release_problem(bit [41:0] line, int snoop_cycle);
     localparam int SETTLE_CYCLES = 4;
     iocb_write_record owner;
@@ -314,7 +318,7 @@ class iocb_ref_model;
     if (!owner.relaxed) begin
       foreach (id_writes[owner.id][n]) begin
         iocb_write_record older = id_writes[owner.id][n];
-        if (older.order >= owner.order) break;
+        if (older.line_order >= owner.line_order) break;
         if (!on_list(older, owner.id, owner.ido, owner.tag)) continue;
         if (!older.committed) return "";
         if (older.commit_cycle > last_commit) last_commit = older.commit_cycle;

@@ -327,7 +327,10 @@ class iocb_test_order_cpu_writers extends iocb_order_test;
             env.send(bursts[stream][n]);
           end
         end
-        env.wait_quiet();
+
+        // The readers keep the bridge busy, so wait for these writes alone.
+        for (int stream = 0; stream < STREAMS; stream++)
+          foreach (bursts[stream][n]) wait_done(bursts[stream][n]);
       end
     join
     done = 1;
