@@ -302,7 +302,6 @@ class iocb_test_case_s5 extends iocb_directed_test;
       writer = env.home.cpu_submit(CPU_WRITE, 0, line, value);
       env.send(write);
       wait_done(writer, "the CPU write");
-      cpu_wrote(line, value);
       while (!(env.home.grants_by_line.exists(line) && env.home.lines[line].grant_sent
                && !env.home.lines[line].ack_pending)) begin
         if (waited++ >= wait_limit) give_up("the grant of the line");

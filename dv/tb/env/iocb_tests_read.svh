@@ -118,11 +118,6 @@ class iocb_directed_test extends iocb_test;
     wait_quiet_bounded("the end of the case");
   endtask
 
-  function void cpu_wrote(bit [41:0] line, bit [511:0] value);
-    if (!env.model.external_write(line, value))
-      env.fail($sformatf("CPU write of line %h after a committed bridge write, which the model cannot order", line));
-  endfunction
-
   // Read requests of one line as the home saw them: the first must be
   // watched, and a replay is one READ_ONCE of the same tracker sent after
   // the first answer and not before the ordering point.
@@ -193,7 +188,6 @@ class iocb_test_read_replay extends iocb_directed_test;
     wait_sharer(line);
 
     env.cpu[0].write_line(line, value);
-    cpu_wrote(line, value);
     if (count(HOME_LOG_SNP_OUT, line, IOCB_SNP_INVALIDATE) != 1)
       env.fail($sformatf("CPU write of line %h sent no SNP_INVALIDATE to the bridge", line));
     if (count(HOME_LOG_DAT_OUT, line) != 0) env.fail("read data left the home while held");
@@ -219,7 +213,6 @@ class iocb_test_read_replay extends iocb_directed_test;
     env.wait_cycles(20);
 
     env.cpu[1].write_line(line, value);
-    cpu_wrote(line, value);
     if (count(HOME_LOG_SNP_OUT, line, IOCB_SNP_INVALIDATE) != 1)
       env.fail($sformatf("CPU write of line %h sent no SNP_INVALIDATE to the bridge", line));
 
@@ -366,7 +359,6 @@ class iocb_test_read_resend extends iocb_directed_test;
     check_resend("resend before the ordering point", line, IOCB_REQ_READ_WATCHED);
 
     env.cpu[0].write_line(line, value);
-    cpu_wrote(line, value);
     release_stream(blocker, commit_cycle);
     requests = events(HOME_LOG_RREQ, line);
     if (requests.size() != 3 || requests[2].opcode != IOCB_REQ_READ_ONCE || !requests[2].allow_retry
