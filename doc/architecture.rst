@@ -229,10 +229,17 @@ write keeps the set of barriers that were incomplete at its allocation.
 set leaves ``wt_busy``, at most one per cycle, lowest entry first.
 
 The error unit has two stages. Status, log and counts change two cycles after
-an event, and ``irq`` follows INT_STATUS by one cycle. It counts every event,
-up to 4 of one type in one cycle. The front end reports at most one error per
-cycle, AW first, so an AR error waits one cycle. A second error of one type on
-one write tracker before the first report drains is counted once. The timeout
+an event, and ``irq`` follows INT_STATUS by one cycle. The front end reports
+at most one error per cycle, AW first, so an AR error waits one cycle. The
+trackers report one error per cycle each, from flags that hold a tracker until
+its report has gone, and these reports feed the log and INT_STATUS. The
+counters take the write tracker's errors from their own path instead, because
+a flag that is still pending absorbs a second error of its type. Each error
+event of the write trackers is counted per type in a population count over
+two pipeline stages (groups of 16 trackers, then the groups), so the counts
+arrive in step with the reports. The fabric port counts its protocol errors of
+a cycle (up to 8) in the same way. Read tracker errors are reported once per
+line and are counted from their reports. The timeout
 tick prescaler runs freely from reset, and its period compare is registered
 one cycle ahead of the 256-cycle wrap.
 

@@ -3,6 +3,7 @@ rtl/common/iocb_skid_buffer.v
 rtl/common/iocb_fifo.v
 rtl/common/iocb_rr_arbiter.v
 rtl/common/iocb_priority_picker.v
+rtl/common/iocb_popcount.v
 rtl/common/iocb_onehot_encoder.v
 rtl/common/iocb_free_list.v
 rtl/common/iocb_ram_1r1w.v

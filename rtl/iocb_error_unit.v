@@ -15,12 +15,14 @@ module iocb_error_unit #(
     wt_err_valid,
     wt_err_type,
     wt_err_index,
+    wt_err_counts,
     rt_err_valid,
     rt_err_type,
     rt_err_index,
     fp_err_valid,
     fp_err_type,
     fp_err_line,
+    fp_err_count,
     wt_line_flat,
     rt_line_flat,
     wt_id_flat,
@@ -47,7 +49,8 @@ module iocb_error_unit #(
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
-  localparam INCREMENT_WIDTH = 3;
+  localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
+  localparam INCREMENT_WIDTH = WT_COUNT_WIDTH + 2;  // room for one error from each other source
   localparam PRESCALE_WIDTH = 8;
   localparam [PRESCALE_WIDTH-1:0] PRESCALE_LAST = {PRESCALE_WIDTH{1'b1}};
   localparam [IOCB_ERR_COUNT_WIDTH-1:0] COUNT_SATURATED = {IOCB_ERR_COUNT_WIDTH{1'b1}};
@@ -62,12 +65,14 @@ module iocb_error_unit #(
   input wire wt_err_valid;
   input wire [IOCB_ERR_TYPE_WIDTH-1:0] wt_err_type;
   input wire [WT_INDEX_WIDTH-1:0] wt_err_index;
+  input wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] wt_err_counts;
   input wire rt_err_valid;
   input wire [IOCB_ERR_TYPE_WIDTH-1:0] rt_err_type;
   input wire [RT_INDEX_WIDTH-1:0] rt_err_index;
   input wire fp_err_valid;
   input wire [IOCB_ERR_TYPE_WIDTH-1:0] fp_err_type;
   input wire [LINE_ADDR_WIDTH-1:0] fp_err_line;
+  input wire [IOCB_FP_ERROR_COUNT_WIDTH-1:0] fp_err_count;
   input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
   input wire [READ_TRACKERS*LINE_ADDR_WIDTH-1:0] rt_line_flat;
   input wire [WRITE_TRACKERS*ID_WIDTH-1:0] wt_id_flat;
@@ -145,6 +150,9 @@ module iocb_error_unit #(
   end
 
   // EVENTS PER TYPE
+  // Write tracker and fabric port errors are counted from their own event
+  // counts, because one report can stand for several errors. Reports alone
+  // set INT_STATUS and the log.
   wire [IOCB_ERR_TYPES*INCREMENT_WIDTH-1:0] increment;
   wire [IOCB_ERR_TYPES-1:0] type_seen;
 
@@ -156,14 +164,24 @@ module iocb_error_unit #(
       wire [INCREMENT_WIDTH-1:0] wt_hit;
       wire [INCREMENT_WIDTH-1:0] rt_hit;
       wire [INCREMENT_WIDTH-1:0] fp_hit;
+      wire [INCREMENT_WIDTH-1:0] wt_events;
+      wire [INCREMENT_WIDTH-1:0] fp_events;
 
       assign fe_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, fe_err_valid && fe_err_type == TYPE_CODE};
       assign wt_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, wt_err_valid && wt_err_type == TYPE_CODE};
       assign rt_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, rt_err_valid && rt_err_type == TYPE_CODE};
       assign fp_hit = {{(INCREMENT_WIDTH - 1) {1'b0}}, fp_err_valid && fp_err_type == TYPE_CODE};
 
-      assign increment[type_index*INCREMENT_WIDTH+:INCREMENT_WIDTH] = fe_hit + wt_hit + rt_hit + fp_hit;
-      assign type_seen[type_index] = |{fe_hit[0], wt_hit[0], rt_hit[0], fp_hit[0]};
+      assign wt_events = {
+        {(INCREMENT_WIDTH - WT_COUNT_WIDTH) {1'b0}},
+        wt_err_counts[type_index*WT_COUNT_WIDTH+:WT_COUNT_WIDTH]
+      };
+      assign fp_events = {
+        {(INCREMENT_WIDTH - IOCB_FP_ERROR_COUNT_WIDTH) {1'b0}}, fp_err_count
+      } & {INCREMENT_WIDTH{fp_hit[0]}};
+
+      assign increment[type_index*INCREMENT_WIDTH+:INCREMENT_WIDTH] = fe_hit + wt_events + rt_hit + fp_events;
+      assign type_seen[type_index] = |{fe_hit, wt_hit, rt_hit, fp_hit};
     end
   endgenerate
 

@@ -133,7 +133,8 @@ module iocb_fabric_port #(
     link_up,
     err_valid,
     err_type,
-    err_line
+    err_line,
+    err_count
 );
 
   `include "iocb_defs.vh"
@@ -274,6 +275,7 @@ module iocb_fabric_port #(
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   output wire [LINE_ADDR_WIDTH-1:0] err_line;
+  output wire [IOCB_FP_ERROR_COUNT_WIDTH-1:0] err_count;
 
   localparam TXN_PAD_WIDTH = IOCB_TXN_WIDTH - RT_INDEX_WIDTH;
   localparam WRITE_PAD_WIDTH = IOCB_TXN_WIDTH - WT_INDEX_WIDTH;
@@ -315,7 +317,7 @@ module iocb_fabric_port #(
   wire snoop_response_send;
   wire ack_send;
   wire rsp_send;
-  wire credit_error;
+  wire [IOCB_CREDIT_ERRORS-1:0] credit_errors;
   wire snoop_arrive;
   wire snoop_credit_held;
   wire rsp_in_free;
@@ -342,7 +344,7 @@ module iocb_fabric_port #(
       .dat_unreserved_available(dat_unreserved_available),
       .rsp_available(rsp_available),
       .rsp_unreserved_available(rsp_unreserved_available),
-      .credit_error(credit_error),
+      .credit_errors(credit_errors),
       .snoop_arrive(snoop_arrive),
       .snoop_credit_held(snoop_credit_held),
       .snp_retire_valid(snp_retire_valid),
@@ -578,7 +580,7 @@ module iocb_fabric_port #(
       .rsp_expected(rsp_expected),
       .dat_expected(dat_expected),
       .link_error(link_error),
-      .credit_error(credit_error),
+      .credit_errors(credit_errors),
       .snoop_arrive(snoop_arrive),
       .rsp_in_free(rsp_in_free),
       .dat_in_free(dat_in_free),
@@ -613,7 +615,8 @@ module iocb_fabric_port #(
       .retry_index(retry_index),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_line(err_line)
+      .err_line(err_line),
+      .err_count(err_count)
   );
 
   // RETRY LISTS

@@ -20,7 +20,7 @@ module iocb_fabric_port_credits #(
     dat_unreserved_available,
     rsp_available,
     rsp_unreserved_available,
-    credit_error,
+    credit_errors,
     snoop_arrive,
     snoop_credit_held,
     snp_retire_valid,
@@ -67,7 +67,7 @@ module iocb_fabric_port_credits #(
   output wire dat_unreserved_available;
   output wire rsp_available;
   output wire rsp_unreserved_available;
-  output wire credit_error;
+  output wire [IOCB_CREDIT_ERRORS-1:0] credit_errors;
   input wire snoop_arrive;
   output wire snoop_credit_held;
   input wire snp_retire_valid;
@@ -143,7 +143,8 @@ module iocb_fabric_port_credits #(
   assign wreq_overflow = m_fab_wreq_credit & ~wreq_send & (wreq_count_reg == CREDIT_MAX);
   assign dat_overflow = m_fab_dat_credit & ~dat_send & (dat_count_reg == CREDIT_MAX);
   assign rsp_overflow = m_fab_rsp_credit & ~rsp_send & (rsp_count_reg == CREDIT_MAX);
-  assign credit_error = link_active & (rreq_overflow | wreq_overflow | dat_overflow | rsp_overflow);
+  assign credit_errors = {IOCB_CREDIT_ERRORS{link_active}} &
+      {rreq_overflow, wreq_overflow, dat_overflow, rsp_overflow};
 
   always @* begin
     rreq_count_next = step(rreq_count_reg, m_fab_rreq_credit & ~rreq_overflow, rreq_send);

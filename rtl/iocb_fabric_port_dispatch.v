@@ -27,7 +27,7 @@ module iocb_fabric_port_dispatch #(
     rsp_expected,
     dat_expected,
     link_error,
-    credit_error,
+    credit_errors,
     snoop_arrive,
     rsp_in_free,
     dat_in_free,
@@ -62,7 +62,8 @@ module iocb_fabric_port_dispatch #(
     retry_index,
     err_valid,
     err_type,
-    err_line
+    err_line,
+    err_count
 );
 
   `include "iocb_defs.vh"
@@ -94,7 +95,7 @@ module iocb_fabric_port_dispatch #(
   input wire rsp_expected;
   input wire dat_expected;
   input wire link_error;
-  input wire credit_error;
+  input wire [IOCB_CREDIT_ERRORS-1:0] credit_errors;
   output wire snoop_arrive;
   output wire rsp_in_free;
   output wire dat_in_free;
@@ -130,6 +131,7 @@ module iocb_fabric_port_dispatch #(
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   output wire [LINE_ADDR_WIDTH-1:0] err_line;
+  output wire [IOCB_FP_ERROR_COUNT_WIDTH-1:0] err_count;
 
   // SNOOP DECODE
   // A snoop with an undefined opcode is still passed on, because it must be
@@ -178,6 +180,23 @@ module iocb_fabric_port_dispatch #(
   assign dat_to_read = dat_arrive & dat_read & dat_expected;
   assign dat_error = dat_arrive & ~dat_expected;
 
+  // PROTOCOL ERRORS
+  // Every error of a cycle is counted, while the log takes one line.
+  localparam ERROR_SOURCES = 4 + IOCB_CREDIT_ERRORS;
+
+  wire [ERROR_SOURCES-1:0] error_sources;
+  reg [IOCB_FP_ERROR_COUNT_WIDTH-1:0] error_count;
+  integer source;
+
+  assign error_sources = {snoop_error, rsp_error, dat_error, link_error, credit_errors};
+
+  always @* begin
+    error_count = {IOCB_FP_ERROR_COUNT_WIDTH{1'b0}};
+    for (source = 0; source < ERROR_SOURCES; source = source + 1) begin
+      error_count = error_count + {{(IOCB_FP_ERROR_COUNT_WIDTH - 1) {1'b0}}, error_sources[source]};
+    end
+  end
+
   // DISPATCH REGISTERS
   reg snp_valid_reg;
   reg [IOCB_FAB_OPCODE_WIDTH-1:0] snp_opcode_reg;
@@ -207,6 +226,7 @@ module iocb_fabric_port_dispatch #(
 
   reg err_valid_reg;
   reg [LINE_ADDR_WIDTH-1:0] err_line_reg;
+  reg [IOCB_FP_ERROR_COUNT_WIDTH-1:0] err_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -222,6 +242,7 @@ module iocb_fabric_port_dispatch #(
       wdat_valid_reg  <= 1'b0;
       rdat_valid_reg  <= 1'b0;
       err_valid_reg   <= 1'b0;
+      err_count_reg   <= {IOCB_FP_ERROR_COUNT_WIDTH{1'b0}};
     end else begin
       snp_valid_reg   <= snoop_accept;
       rsp_entry_reg   <= rsp_arrive;
@@ -234,7 +255,8 @@ module iocb_fabric_port_dispatch #(
       dat_entry_reg   <= dat_arrive;
       wdat_valid_reg  <= dat_to_write;
       rdat_valid_reg  <= dat_to_read;
-      err_valid_reg   <= snoop_error | rsp_error | dat_error | link_error | credit_error;
+      err_valid_reg   <= |error_sources;
+      err_count_reg   <= error_count;
     end
   end
 
@@ -304,5 +326,6 @@ module iocb_fabric_port_dispatch #(
   assign err_valid = err_valid_reg;
   assign err_type = IOCB_ERR_PROTOCOL;
   assign err_line = err_line_reg;
+  assign err_count = err_count_reg;
 
 endmodule

@@ -126,6 +126,7 @@ module iocb_top #(
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
+  localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
   localparam B_BURSTS = WRITE_TRACKERS;
   localparam R_BURSTS = READ_TRACKERS;
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
@@ -524,12 +525,14 @@ module iocb_top #(
   wire wt_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] wt_err_type;
   wire [WT_INDEX_WIDTH-1:0] wt_err_index;
+  wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] wt_err_counts;
   wire rt_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] rt_err_type;
   wire [RT_INDEX_WIDTH-1:0] rt_err_index;
   wire fp_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] fp_err_type;
   wire [LINE_ADDR_WIDTH-1:0] fp_err_line;
+  wire [IOCB_FP_ERROR_COUNT_WIDTH-1:0] fp_err_count;
 
   // ERROR LOG
   wire [IOCB_ERR_TYPES-1:0] int_status;
@@ -841,7 +844,8 @@ module iocb_top #(
       .s_wdat_error(wdat_error),
       .err_valid(wt_err_valid),
       .err_type(wt_err_type),
-      .err_index(wt_err_index)
+      .err_index(wt_err_index),
+      .err_counts(wt_err_counts)
   );
 
   iocb_read_tracker #(
@@ -1134,7 +1138,8 @@ module iocb_top #(
       .link_up(link_up),
       .err_valid(fp_err_valid),
       .err_type(fp_err_type),
-      .err_line(fp_err_line)
+      .err_line(fp_err_line),
+      .err_count(fp_err_count)
   );
 
   iocb_maint_atomic #(
@@ -1180,12 +1185,14 @@ module iocb_top #(
       .wt_err_valid(wt_err_valid),
       .wt_err_type(wt_err_type),
       .wt_err_index(wt_err_index),
+      .wt_err_counts(wt_err_counts),
       .rt_err_valid(rt_err_valid),
       .rt_err_type(rt_err_type),
       .rt_err_index(rt_err_index),
       .fp_err_valid(fp_err_valid),
       .fp_err_type(fp_err_type),
       .fp_err_line(fp_err_line),
+      .fp_err_count(fp_err_count),
       .wt_line_flat(wt_line_flat),
       .rt_line_flat(rt_line_flat),
       .wt_id_flat(wt_id_flat),

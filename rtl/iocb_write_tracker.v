@@ -85,7 +85,8 @@ module iocb_write_tracker #(
     s_wdat_error,
     err_valid,
     err_type,
-    err_index
+    err_index,
+    err_counts
 );
 
   `include "iocb_defs.vh"
@@ -95,6 +96,8 @@ module iocb_write_tracker #(
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
   localparam DEV_INDEX_WIDTH = (RT_INDEX_WIDTH > WT_INDEX_WIDTH) ? RT_INDEX_WIDTH : WT_INDEX_WIDTH;
+  localparam EVENT_COUNT_WIDTH = $clog2(WRITE_TRACKERS + 1);
+  localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);  // two protocol events per tracker
 
   input wire clk;
   input wire rst_n;
@@ -177,6 +180,7 @@ module iocb_write_tracker #(
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   output wire [WT_INDEX_WIDTH-1:0] err_index;
+  output wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
 
   localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
   localparam FOLD_WIDTH = FOLD_SLICES * IOCB_HOME_WIDTH;
@@ -225,6 +229,13 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] err_timeout;
   wire [WRITE_TRACKERS-1:0] err_protocol;
   wire [WRITE_TRACKERS-1:0] err_protocol_data;
+  wire [WRITE_TRACKERS-1:0] event_grant;
+  wire [WRITE_TRACKERS-1:0] event_poison_in;
+  wire [WRITE_TRACKERS-1:0] event_poison_out;
+  wire [WRITE_TRACKERS-1:0] event_completion;
+  wire [WRITE_TRACKERS-1:0] event_timeout;
+  wire [WRITE_TRACKERS-1:0] event_protocol;
+  wire [WRITE_TRACKERS-1:0] event_protocol_data;
   wire [WRITE_TRACKERS-1:0] report_grant;
   wire [WRITE_TRACKERS-1:0] report_poison_in;
   wire [WRITE_TRACKERS-1:0] report_poison_out;
@@ -387,6 +398,13 @@ module iocb_write_tracker #(
           .err_timeout(err_timeout[tracker]),
           .err_protocol(err_protocol[tracker]),
           .err_protocol_data(err_protocol_data[tracker]),
+          .event_grant(event_grant[tracker]),
+          .event_poison_in(event_poison_in[tracker]),
+          .event_poison_out(event_poison_out[tracker]),
+          .event_completion(event_completion[tracker]),
+          .event_timeout(event_timeout[tracker]),
+          .event_protocol(event_protocol[tracker]),
+          .event_protocol_data(event_protocol_data[tracker]),
           .finish(finish[tracker])
       );
     end
@@ -777,6 +795,82 @@ module iocb_write_tracker #(
     end
   end
 
+  // ERROR COUNTS
+  // Every error event is counted in its own cycle, two cycles later, in
+  // step with the reports when none is waiting. The report path above only
+  // feeds the log and INT_STATUS.
+  wire [EVENT_COUNT_WIDTH-1:0] grant_count;
+  wire [EVENT_COUNT_WIDTH-1:0] poison_in_count;
+  wire [EVENT_COUNT_WIDTH-1:0] poison_out_count;
+  wire [EVENT_COUNT_WIDTH-1:0] completion_count;
+  wire [EVENT_COUNT_WIDTH-1:0] timeout_count;
+  wire [WT_COUNT_WIDTH-1:0] protocol_count;
+  reg [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] counts_flat;
+
+  iocb_popcount #(
+      .N(WRITE_TRACKERS)
+  ) u_grant_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bits(event_grant),
+      .count(grant_count)
+  );
+
+  iocb_popcount #(
+      .N(WRITE_TRACKERS)
+  ) u_poison_in_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bits(event_poison_in),
+      .count(poison_in_count)
+  );
+
+  iocb_popcount #(
+      .N(WRITE_TRACKERS)
+  ) u_poison_out_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bits(event_poison_out),
+      .count(poison_out_count)
+  );
+
+  iocb_popcount #(
+      .N(WRITE_TRACKERS)
+  ) u_completion_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bits(event_completion),
+      .count(completion_count)
+  );
+
+  iocb_popcount #(
+      .N(WRITE_TRACKERS)
+  ) u_timeout_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bits(event_timeout),
+      .count(timeout_count)
+  );
+
+  iocb_popcount #(
+      .N(2 * WRITE_TRACKERS)
+  ) u_protocol_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bits({event_protocol, event_protocol_data}),
+      .count(protocol_count)
+  );
+
+  always @* begin
+    counts_flat = {(IOCB_ERR_TYPES * WT_COUNT_WIDTH) {1'b0}};
+    counts_flat[IOCB_ERR_GRANT*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = {1'b0, grant_count};
+    counts_flat[IOCB_ERR_POISON_IN*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = {1'b0, poison_in_count};
+    counts_flat[IOCB_ERR_POISON_OUT*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = {1'b0, poison_out_count};
+    counts_flat[IOCB_ERR_COMPLETION*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = {1'b0, completion_count};
+    counts_flat[IOCB_ERR_WRITE_TIMEOUT*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = {1'b0, timeout_count};
+    counts_flat[IOCB_ERR_PROTOCOL*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = protocol_count;
+  end
+
   // COMMIT LINE
   reg [LINE_ADDR_WIDTH-1:0] commit_line;
   integer commit_select;
@@ -814,5 +908,6 @@ module iocb_write_tracker #(
   assign err_valid = err_valid_reg;
   assign err_type = err_type_reg;
   assign err_index = err_index_reg;
+  assign err_counts = counts_flat;
 
 endmodule

@@ -61,6 +61,13 @@ module iocb_write_tracker_entry #(
     err_timeout,
     err_protocol,
     err_protocol_data,
+    event_grant,
+    event_poison_in,
+    event_poison_out,
+    event_completion,
+    event_timeout,
+    event_protocol,
+    event_protocol_data,
     finish
 );
 
@@ -141,6 +148,13 @@ module iocb_write_tracker_entry #(
   output wire err_timeout;
   output wire err_protocol;
   output wire err_protocol_data;
+  output wire event_grant;  // error events of this cycle, each counted
+  output wire event_poison_in;
+  output wire event_poison_out;
+  output wire event_completion;
+  output wire event_timeout;
+  output wire event_protocol;
+  output wire event_protocol_data;
   output wire finish;
 
   function automatic [IOCB_AXI_RESP_WIDTH-1:0] mapped_resp;
@@ -332,6 +346,18 @@ module iocb_write_tracker_entry #(
   assign timeout_event = waiting & timeout_tick & ~answered & ~launch_valid &
       (ticks_reg == TICKS_TO_TIMEOUT);
 
+  // ERROR EVENTS
+  // A pending report can absorb a second event of its type, so the counters
+  // take the events themselves.
+  assign event_grant = (take_grant & (rsp_error != IOCB_FAB_OK)) |
+      (take_grant_data & (dat_error != IOCB_FAB_OK));
+  assign event_poison_in = take_grant_data & dat_poison;
+  assign event_poison_out = (commit_valid | device_issue_valid) & aw_poison_reg;
+  assign event_completion = take_completion & (rsp_error != IOCB_FAB_OK);
+  assign event_timeout = timeout_event;
+  assign event_protocol = rsp_unexpected;
+  assign event_protocol_data = dat_unexpected;
+
   // REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -391,17 +417,13 @@ module iocb_write_tracker_entry #(
       end
 
       ack_pending_reg <= (ack_pending_reg & ~ack_taken) | take_grant | take_grant_data;
-      err_grant_reg <= (err_grant_reg & ~report_grant) |
-          (take_grant & (rsp_error != IOCB_FAB_OK)) |
-          (take_grant_data & (dat_error != IOCB_FAB_OK));
-      err_poison_in_reg <= (err_poison_in_reg & ~report_poison_in) | (take_grant_data & dat_poison);
-      err_poison_out_reg <= (err_poison_out_reg & ~report_poison_out) |
-          ((commit_valid | device_issue_valid) & aw_poison_reg);
-      err_completion_reg <= (err_completion_reg & ~report_completion) |
-          (take_completion & (rsp_error != IOCB_FAB_OK));
-      err_timeout_reg <= (err_timeout_reg & ~report_timeout) | timeout_event;
-      err_protocol_reg <= (err_protocol_reg & ~report_protocol) | rsp_unexpected;
-      err_protocol_data_reg <= (err_protocol_data_reg & ~report_protocol_data) | dat_unexpected;
+      err_grant_reg <= (err_grant_reg & ~report_grant) | event_grant;
+      err_poison_in_reg <= (err_poison_in_reg & ~report_poison_in) | event_poison_in;
+      err_poison_out_reg <= (err_poison_out_reg & ~report_poison_out) | event_poison_out;
+      err_completion_reg <= (err_completion_reg & ~report_completion) | event_completion;
+      err_timeout_reg <= (err_timeout_reg & ~report_timeout) | event_timeout;
+      err_protocol_reg <= (err_protocol_reg & ~report_protocol) | event_protocol;
+      err_protocol_data_reg <= (err_protocol_data_reg & ~report_protocol_data) | event_protocol_data;
     end
   end
 

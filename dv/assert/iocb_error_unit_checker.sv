@@ -5,7 +5,9 @@ module iocb_error_unit_checker #(
     parameter int TYPE_WIDTH = 4,
     parameter int COUNT_WIDTH = 16,
     parameter int TIMEOUT_WIDTH = 16,
-    parameter int TAG_WIDTH = 16
+    parameter int TAG_WIDTH = 16,
+    parameter int WT_COUNT_WIDTH = 9,
+    parameter int FP_COUNT_WIDTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,10 +15,12 @@ module iocb_error_unit_checker #(
     input logic [TYPE_WIDTH-1:0] fe_err_type,
     input logic wt_err_valid,
     input logic [TYPE_WIDTH-1:0] wt_err_type,
+    input logic [ERR_TYPES*WT_COUNT_WIDTH-1:0] wt_err_counts,
     input logic rt_err_valid,
     input logic [TYPE_WIDTH-1:0] rt_err_type,
     input logic fp_err_valid,
     input logic [TYPE_WIDTH-1:0] fp_err_type,
+    input logic [FP_COUNT_WIDTH-1:0] fp_err_count,
     input logic [TIMEOUT_WIDTH-1:0] cfg_timeout,
     input logic [ERR_TYPES-1:0] int_mask,
     input logic [ERR_TYPES-1:0] int_clear,
@@ -95,7 +99,9 @@ module iocb_error_unit_checker #(
 
   // COUNTERS
   // The counts are checked procedurally, because $past inside a generate
-  // loop returns wrong history in Verilator 5.052.
+  // loop returns wrong history in Verilator 5.052. Write tracker and fabric
+  // port errors come as counts per cycle, and a fabric port report stands
+  // for at least one error.
   int events[ERR_TYPES];
   int events_reg[ERR_TYPES];
   int expected_count[ERR_TYPES];
@@ -103,9 +109,9 @@ module iocb_error_unit_checker #(
   always_comb begin
     for (int error_type = 0; error_type < ERR_TYPES; error_type++) begin
       events[error_type] = int'(fe_err_valid && int'(fe_err_type) == error_type) +
-                           int'(wt_err_valid && int'(wt_err_type) == error_type) +
+                           int'(wt_err_counts[error_type*WT_COUNT_WIDTH+:WT_COUNT_WIDTH]) +
                            int'(rt_err_valid && int'(rt_err_type) == error_type) +
-                           int'(fp_err_valid && int'(fp_err_type) == error_type);
+                           (fp_err_valid && int'(fp_err_type) == error_type ? int'(fp_err_count) : 0);
     end
   end
 
@@ -184,7 +190,9 @@ bind iocb_error_unit iocb_error_unit_checker #(
     .TYPE_WIDTH(IOCB_ERR_TYPE_WIDTH),
     .COUNT_WIDTH(IOCB_ERR_COUNT_WIDTH),
     .TIMEOUT_WIDTH(IOCB_TIMEOUT_WIDTH),
-    .TAG_WIDTH(IOCB_TAG_WIDTH)
+    .TAG_WIDTH(IOCB_TAG_WIDTH),
+    .WT_COUNT_WIDTH(WT_COUNT_WIDTH),
+    .FP_COUNT_WIDTH(IOCB_FP_ERROR_COUNT_WIDTH)
 ) u_error_unit_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -192,10 +200,12 @@ bind iocb_error_unit iocb_error_unit_checker #(
     .fe_err_type(fe_err_type),
     .wt_err_valid(wt_err_valid),
     .wt_err_type(wt_err_type),
+    .wt_err_counts(wt_err_counts),
     .rt_err_valid(rt_err_valid),
     .rt_err_type(rt_err_type),
     .fp_err_valid(fp_err_valid),
     .fp_err_type(fp_err_type),
+    .fp_err_count(fp_err_count),
     .cfg_timeout(cfg_timeout),
     .int_mask(int_mask),
     .int_clear(int_clear),

@@ -32,7 +32,15 @@ module iocb_write_tracker_checker #(
     input logic normal_push,
     input logic normal_ready,
     input logic reserved_push,
-    input logic reserved_ready
+    input logic reserved_ready,
+    input logic [WRITE_TRACKERS-1:0] event_grant,
+    input logic [WRITE_TRACKERS-1:0] event_poison_in,
+    input logic [WRITE_TRACKERS-1:0] event_poison_out,
+    input logic [WRITE_TRACKERS-1:0] event_completion,
+    input logic [WRITE_TRACKERS-1:0] event_timeout,
+    input logic [WRITE_TRACKERS-1:0] event_protocol,
+    input logic [WRITE_TRACKERS-1:0] event_protocol_data,
+    input logic [10*$clog2(2*WRITE_TRACKERS+1)-1:0] err_counts
 );
 
   // SNOOP VIEW
@@ -95,6 +103,46 @@ module iocb_write_tracker_checker #(
       (normal_push |-> normal_ready) and (reserved_push |-> reserved_ready))
   else $error("%m: write-back queue overflow");
 
+  // ERROR COUNTS
+  // Each type's count is the number of its events two cycles before.
+  localparam int COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
+  localparam int ERR_TYPES = 10;
+
+  int events[ERR_TYPES];
+  int events_1[ERR_TYPES];
+  int events_2[ERR_TYPES];
+
+  always_comb begin
+    for (int error_type = 0; error_type < ERR_TYPES; error_type++) events[error_type] = 0;
+    events[2] = $countones(event_grant);
+    events[4] = $countones(event_completion);
+    events[5] = $countones(event_poison_in);
+    events[6] = $countones(event_poison_out);
+    events[7] = $countones(event_timeout);
+    events[9] = $countones(event_protocol) + $countones(event_protocol_data);
+  end
+
+  always @(posedge clk) begin
+    for (int error_type = 0; error_type < ERR_TYPES; error_type++) begin
+      if (!rst_n) begin
+        events_1[error_type] <= 0;
+        events_2[error_type] <= 0;
+      end else begin
+        count_of_events :
+        assert (int'(err_counts[error_type*COUNT_WIDTH+:COUNT_WIDTH]) == events_2[error_type])
+        else
+          $error(
+              "%m: error type %0d counted %0d, expected %0d",
+              error_type,
+              err_counts[error_type*COUNT_WIDTH+:COUNT_WIDTH],
+              events_2[error_type]
+          );
+        events_1[error_type] <= events[error_type];
+        events_2[error_type] <= events_1[error_type];
+      end
+    end
+  end
+
 endmodule
 
 bind iocb_write_tracker iocb_write_tracker_checker #(
@@ -131,5 +179,13 @@ bind iocb_write_tracker iocb_write_tracker_checker #(
     .normal_push(u_writeback.normal_push),
     .normal_ready(u_writeback.normal_ready_unused),
     .reserved_push(u_writeback.reserved_push),
-    .reserved_ready(u_writeback.reserved_ready_unused)
+    .reserved_ready(u_writeback.reserved_ready_unused),
+    .event_grant(event_grant),
+    .event_poison_in(event_poison_in),
+    .event_poison_out(event_poison_out),
+    .event_completion(event_completion),
+    .event_timeout(event_timeout),
+    .event_protocol(event_protocol),
+    .event_protocol_data(event_protocol_data),
+    .err_counts(err_counts)
 );

@@ -136,6 +136,8 @@ localparam [3:0] IOCB_ERR_POISON_OUT = 4'd6;
 localparam [3:0] IOCB_ERR_WRITE_TIMEOUT = 4'd7;
 localparam [3:0] IOCB_ERR_READ_TIMEOUT = 4'd8;
 localparam [3:0] IOCB_ERR_PROTOCOL = 4'd9;
+localparam IOCB_CREDIT_ERRORS = 4;  // read lane, write lane, data out, response out
+localparam IOCB_FP_ERROR_COUNT_WIDTH = 4;  // protocol errors the fabric port finds in one cycle
 
 // APB REGISTER OFFSETS
 localparam IOCB_APB_ADDR_WIDTH = 12;

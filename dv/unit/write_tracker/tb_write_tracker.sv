@@ -160,6 +160,7 @@ module tb_write_tracker #(
   logic err_valid;
   logic [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   logic [WT_INDEX_WIDTH-1:0] err_index;
+  logic [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
 
   iocb_write_tracker #(
       .ADDR_WIDTH(ADDR_WIDTH),
@@ -247,7 +248,8 @@ module tb_write_tracker #(
       .s_wdat_error(s_wdat_error),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_index(err_index)
+      .err_index(err_index),
+      .err_counts(err_counts)
   );
 
   // CLOCK
@@ -304,6 +306,8 @@ module tb_write_tracker #(
   int credits;
   int holds_outstanding;
   int expected_errors[int];
+  int expected_counts[IOCB_ERR_TYPES];
+  int seen_counts[IOCB_ERR_TYPES];
   bit [LINE_ADDR_WIDTH-1:0] deferred_lines[$];
   int name_index[int];
   bit defer_names[int];
@@ -415,6 +419,7 @@ module tb_write_tracker #(
 
   function automatic void expect_error(int kind, int index);
     expected_errors[kind*1024+index]++;
+    expected_counts[kind]++;
   endfunction
 
   // ORDERING TABLE STAND-IN
@@ -1041,6 +1046,10 @@ module tb_write_tracker #(
       else expected_errors[key]--;
     end
 
+    // error counts, every event even when its report merges with another
+    for (int kind = 0; kind < IOCB_ERR_TYPES; kind++)
+      seen_counts[kind] += int'(err_counts[kind*WT_COUNT_WIDTH+:WT_COUNT_WIDTH]);
+
     // A reverse batch that cannot fill up is answered after a quiet spell.
     if (reverse_pending.size() > 0 && cycle - last_request > 16) begin
       for (int position = reverse_pending.size() - 1; position >= 0; position--)
@@ -1160,6 +1169,10 @@ module tb_write_tracker #(
   endtask
 
   task automatic final_checks();
+    for (int kind = 0; kind < IOCB_ERR_TYPES; kind++)
+      if (seen_counts[kind] != expected_counts[kind])
+        fail($sformatf("error type %0d counted %0d times, expected %0d", kind, seen_counts[kind],
+                       expected_counts[kind]));
     foreach (expected_errors[key])
       if (expected_errors[key] != 0)
         fail($sformatf("error type %0d for tracker %0d not reported (%0d missing)", key / 1024,
