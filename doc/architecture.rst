@@ -138,9 +138,17 @@ link stage, so ``bar_alloc`` and ``wt_alloc`` never pulse together. A device
 write is held while an older device read has not had its ``rt_alloc``, so the
 maintenance unit sees device allocations in acceptance order.
 
-Stamps carry an age bit, and the compare is exact unless about 1,024 bursts
-pass with no line operation (local errors only). Then a read may wait for a
-younger write.
+Stamps count AR bursts only. An AR carries its own number, and an AW carries
+the number of the last AR accepted before it, so a write is older than a read
+exactly when its stamp is lower. The front end reports the read frontier, the
+stamp of the oldest AR that has not handed over all of its lines (or of the
+next AR when none is pending). The frontier moves by at most one per cycle.
+Every write stamp in the ordering table carries an age bit that is set once
+the frontier has passed the stamp, and from then on the write is older than
+every read still to come. AW stamps waiting in the front end are raised to one
+below the frontier instead. So every stamp that is compared lies within a few
+ARs of the frontier, and the modulo compare is exact however many bursts pass
+while a write waits, including bursts that complete locally.
 
 Commit
 ~~~~~~
@@ -371,9 +379,11 @@ is a barrier), and ``wline_index`` gives the allocated write tracker in the
 transfer cycle. The front end then routes the line's W beats to that row.
 ``rline_ready`` equals ``rt_free_valid``.
 
-Acceptance stamps count accepted bursts on AW and AR together. An AW and an AR
-accepted in the same cycle take the AW first. The ordering table links a read
-line only behind writes whose stamp is older than the read's.
+Acceptance stamps count accepted AR bursts, and an AW takes the stamp of the
+last AR before it, so an AW and an AR accepted in the same cycle take the AW
+first. The ordering table links a read line only behind writes whose stamp is
+lower than the read's, and ``read_frontier`` tells it which stamps no read
+still to come can be older than.
 
 Ownership buffer fill
 ~~~~~~~~~~~~~~~~~~~~~

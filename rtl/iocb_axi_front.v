@@ -79,6 +79,7 @@ module iocb_axi_front #(
     m_rline_line,
     m_rline_mask,
     m_rline_stamp,
+    m_read_frontier,
     m_rline_rbidx,
     m_bburst_valid,
     m_bburst_ready,
@@ -202,6 +203,7 @@ module iocb_axi_front #(
   output wire [LINE_ADDR_WIDTH-1:0] m_rline_line;
   output wire [IOCB_LINE_BYTES-1:0] m_rline_mask;
   output wire [IOCB_STAMP_WIDTH-1:0] m_rline_stamp;
+  output wire [IOCB_STAMP_WIDTH-1:0] m_read_frontier;  // oldest AR not yet at the ordering table
   output wire [R_INDEX_WIDTH-1:0] m_rline_rbidx;
   output wire m_bburst_valid;
   input wire m_bburst_ready;
@@ -263,14 +265,18 @@ module iocb_axi_front #(
   };
 
   // ACCEPTANCE STAMPS
-  reg [IOCB_STAMP_WIDTH-1:0] stamp_reg;
+  // Stamps count AR bursts only. An AR carries its own number and an AW the
+  // number of the last AR before it, so an AW is older than an AR exactly
+  // when its stamp is lower, and AW bursts that complete locally do not
+  // move the count.
+  reg [IOCB_STAMP_WIDTH-1:0] read_count_reg;
+  wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
 
   wire aw_ready;
   wire ar_ready;
   wire w_ready;
   wire b_out_valid;
   wire r_out_valid;
-  wire aw_fire;
   wire ar_fire;
   wire [IOCB_STAMP_WIDTH-1:0] aw_stamp;
   wire [IOCB_STAMP_WIDTH-1:0] ar_stamp;
@@ -284,16 +290,15 @@ module iocb_axi_front #(
   assign s_axi_bvalid = b_out_valid && rst_n;
   assign s_axi_rvalid = r_out_valid && rst_n;
 
-  assign aw_fire = s_axi_awvalid && s_axi_awready;
   assign ar_fire = s_axi_arvalid && s_axi_arready;
-  assign aw_stamp = stamp_reg;
-  assign ar_stamp = stamp_reg + {{(IOCB_STAMP_WIDTH - 1) {1'b0}}, aw_fire};
+  assign aw_stamp = read_count_reg - 1'b1;
+  assign ar_stamp = read_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stamp_reg <= {IOCB_STAMP_WIDTH{1'b0}};
+      read_count_reg <= {IOCB_STAMP_WIDTH{1'b0}};
     end else begin
-      stamp_reg <= ar_stamp + {{(IOCB_STAMP_WIDTH - 1) {1'b0}}, ar_fire};
+      read_count_reg <= read_count_reg + {{(IOCB_STAMP_WIDTH - 1) {1'b0}}, ar_fire};
     end
   end
 
@@ -339,6 +344,7 @@ module iocb_axi_front #(
       .s_burst(s_axi_awburst),
       .s_user(s_axi_awuser),
       .s_stamp(aw_stamp),
+      .stamp_floor(read_frontier - 1'b1),
       .map_addr(aw_map_addr),
       .map_type(aw_map_type),
       .pending_valid(aw_pending_valid),
@@ -417,6 +423,7 @@ module iocb_axi_front #(
       .s_burst(s_axi_arburst),
       .s_user(s_axi_aruser),
       .s_stamp(ar_stamp),
+      .stamp_floor(read_frontier - 1'b1),
       .map_addr(ar_map_addr),
       .map_type(ar_map_type),
       .pending_valid(ar_pending_valid),
@@ -462,6 +469,14 @@ module iocb_axi_front #(
       .err_id(ar_err_id),
       .err_tag(ar_err_tag)
   );
+
+  // READ FRONTIER
+  // Every AR still to reach the ordering table is at or above the stamp of
+  // the oldest pending AR, or of the next AR when none is pending. One below
+  // it is the floor to which AW stamps are raised.
+  assign read_frontier = ar_pending_valid[0] ? ar_pending_stamp[0+:IOCB_STAMP_WIDTH] :
+      ar_pending_valid[1] ? ar_pending_stamp[IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] : ar_stamp;
+  assign m_read_frontier = read_frontier;
 
   // LOCAL ERROR EVENTS
   assign ar_err_taken = ar_err_valid && !aw_err_valid;

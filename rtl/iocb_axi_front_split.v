@@ -17,6 +17,7 @@ module iocb_axi_front_split #(
     s_burst,
     s_user,
     s_stamp,
+    stamp_floor,
     map_addr,
     map_type,
     pending_valid,
@@ -99,6 +100,7 @@ module iocb_axi_front_split #(
   input wire [IOCB_AXI_BURST_WIDTH-1:0] s_burst;
   input wire [IOCB_AXUSER_WIDTH-1:0] s_user;
   input wire [IOCB_STAMP_WIDTH-1:0] s_stamp;
+  input wire [IOCB_STAMP_WIDTH-1:0] stamp_floor;
 
   // ADDRESS MAP
   output wire [ADDR_WIDTH-1:0] map_addr;
@@ -155,7 +157,9 @@ module iocb_axi_front_split #(
   output wire [IOCB_TAG_WIDTH-1:0] err_tag;
 
   // The sign of the stamp difference gives the order across the wrap. This
-  // holds because stamps in the front end lie within a few bursts of each other.
+  // holds because AW stamps are raised to the read floor, so every stamp in
+  // the front end lies within a few ARs of it. An AW shares its stamp with
+  // the last AR before it, so an AR is older than an AW on an equal stamp.
   function automatic [PENDING-1:0] older_entries;
     input [PENDING-1:0] valid;
     input [PENDING*IOCB_STAMP_WIDTH-1:0] stamps;
@@ -166,9 +170,21 @@ module iocb_axi_front_split #(
       older_entries = {PENDING{1'b0}};
       for (entry = 0; entry < PENDING; entry = entry + 1) begin
         distance = reference - stamps[entry*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
-        older_entries[entry] = valid[entry] && distance != {IOCB_STAMP_WIDTH{1'b0}} &&
-            !distance[IOCB_STAMP_WIDTH-1];
+        older_entries[entry] = valid[entry] && !distance[IOCB_STAMP_WIDTH-1] &&
+            (WRITE != 0 || distance != {IOCB_STAMP_WIDTH{1'b0}});
       end
+    end
+  endfunction
+
+  // A stamp below the floor is older than every AR still to come, and the
+  // floor stands in for it, so a write that waits long never wraps.
+  function automatic [IOCB_STAMP_WIDTH-1:0] raised;
+    input [IOCB_STAMP_WIDTH-1:0] stamp;
+    reg [IOCB_STAMP_WIDTH-1:0] distance;
+    begin
+      distance = stamp_floor - stamp;
+      raised = (distance != {IOCB_STAMP_WIDTH{1'b0}} && !distance[IOCB_STAMP_WIDTH-1]) ?
+          stamp_floor : stamp;
     end
   endfunction
 
@@ -229,6 +245,9 @@ module iocb_axi_front_split #(
       slot0_valid_next = 1'b1;
       slot0_next = s_packed;
     end
+
+    slot0_next[IOCB_STAMP_WIDTH-1:0] = raised(slot0_next[IOCB_STAMP_WIDTH-1:0]);
+    slot1_next[IOCB_STAMP_WIDTH-1:0] = raised(slot1_next[IOCB_STAMP_WIDTH-1:0]);
   end
 
   always @(posedge clk) begin
@@ -535,6 +554,8 @@ module iocb_axi_front_split #(
       index_reg <= m_burst_index;
     end
 
+    stamp_reg <= raised(load ? head_stamp : stamp_reg);
+
     if (load) begin
       id_reg <= head_id;
       addr_reg <= head_addr;
@@ -542,7 +563,6 @@ module iocb_axi_front_split #(
       size_reg <= head_size;
       burst_reg <= head_burst;
       user_reg <= head_user;
-      stamp_reg <= head_stamp;
       barrier_reg <= is_barrier;
       lines_after_reg <= head_lines_after;
       last_high_reg <= head_last_high;

@@ -35,6 +35,7 @@ module iocb_order_table #(
     s_rline_line,
     s_rline_mask,
     s_rline_stamp,
+    s_read_frontier,
     s_rline_rbidx,
     wt_free_valid,
     wt_free_index,
@@ -113,6 +114,7 @@ module iocb_order_table #(
   input wire [LINE_ADDR_WIDTH-1:0] s_rline_line;
   input wire [IOCB_LINE_BYTES-1:0] s_rline_mask;
   input wire [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;
+  input wire [IOCB_STAMP_WIDTH-1:0] s_read_frontier;  // no read still to come is older
   input wire [R_INDEX_WIDTH-1:0] s_rline_rbidx;
   input wire wt_free_valid;
   input wire [WT_INDEX_WIDTH-1:0] wt_free_index;
@@ -160,7 +162,6 @@ module iocb_order_table #(
   localparam LIST_LINE = 2;
   localparam LIST_INDEX_WIDTH = LISTS * WT_INDEX_WIDTH;
   localparam LIST_STAMP_WIDTH = LISTS * IOCB_STAMP_WIDTH;
-  localparam QUARTER_WIDTH = 2;
   localparam BARRIER_COUNT_WIDTH = $clog2(IOCB_BARRIERS + 1);
   localparam [BARRIER_COUNT_WIDTH-1:0] BARRIERS_FULL = IOCB_BARRIERS[BARRIER_COUNT_WIDTH-1:0];
 
@@ -185,8 +186,6 @@ module iocb_order_table #(
   reg [LINE_ADDR_WIDTH-1:0] link_write_line_reg;
   reg [IOCB_STAMP_WIDTH-1:0] link_write_stamp_reg;
   reg [B_INDEX_WIDTH-1:0] link_write_bidx_reg;
-  reg previous_read_valid_reg;
-  reg [QUARTER_WIDTH-1:0] previous_read_quarter_reg;
   reg write_pending_reg;  // last allocation not yet on wt_busy
   reg [WT_INDEX_WIDTH-1:0] write_last_index_reg;
   reg [BARRIER_COUNT_WIDTH-1:0] barrier_count_reg;  // allocated, no bdone yet
@@ -232,7 +231,8 @@ module iocb_order_table #(
   assign barrier_waiting = barrier_in_link &&
       (write_pending_reg || barrier_count_reg == BARRIERS_FULL);
 
-  assign read_before_write = stamp_older(s_rline_stamp, s_wline_stamp);
+  // A write shares its stamp with the last read accepted before it.
+  assign read_before_write = !stamp_older(s_wline_stamp, s_rline_stamp);
 
   // A device write is held while an older device read has not had its
   // rt_alloc, because the maintenance unit orders device accesses by their
@@ -498,7 +498,6 @@ module iocb_order_table #(
     if (!rst_n) begin
       link_write_valid_reg <= 1'b0;
       link_write_barrier_reg <= 1'b0;
-      previous_read_valid_reg <= 1'b0;
       write_pending_reg <= 1'b0;
       write_last_index_reg <= {WT_INDEX_WIDTH{1'b0}};
       barrier_count_reg <= {BARRIER_COUNT_WIDTH{1'b0}};
@@ -507,7 +506,6 @@ module iocb_order_table #(
         link_write_valid_reg   <= write_take;
         link_write_barrier_reg <= write_is_barrier;
       end
-      previous_read_valid_reg <= read_take;
       if (write_alloc) begin
         write_pending_reg <= 1'b1;
         write_last_index_reg <= wt_free_index;
@@ -533,7 +531,6 @@ module iocb_order_table #(
       link_write_stamp_reg <= s_wline_stamp;
       link_write_bidx_reg <= s_wline_bidx;
     end
-    previous_read_quarter_reg <= s_rline_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH];
   end
 
   // A read that finds no free tracker stays in the link stage and keeps
@@ -610,12 +607,7 @@ module iocb_order_table #(
           .read_bypass_line(read_bypass_line),
           .read_bypass_index(link_write_index_reg),
           .read_found_ido(read_link_ido_reg),
-          .age_write_valid(write_take),
-          .age_write_quarter(s_wline_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH]),
-          .age_read_valid(read_take),
-          .age_read_quarter(s_rline_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH]),
-          .previous_read_valid(previous_read_valid_reg),
-          .previous_read_quarter(previous_read_quarter_reg),
+          .read_frontier(s_read_frontier),
           .link_valid(link_write_live),
           .link_index(link_write_index_reg),
           .link_id(link_write_id_reg),

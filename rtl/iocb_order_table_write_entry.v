@@ -27,12 +27,7 @@ module iocb_order_table_write_entry #(
     read_bypass_line,
     read_bypass_index,
     read_found_ido,
-    age_write_valid,
-    age_write_quarter,
-    age_read_valid,
-    age_read_quarter,
-    previous_read_valid,
-    previous_read_quarter,
+    read_frontier,
     link_valid,
     link_index,
     link_id,
@@ -90,8 +85,6 @@ module iocb_order_table_write_entry #(
   localparam LIST_LINE = 2;
   localparam LIST_INDEX_WIDTH = LISTS * WT_INDEX_WIDTH;
   localparam LIST_STAMP_WIDTH = LISTS * IOCB_STAMP_WIDTH;
-  localparam QUARTER_WIDTH = 2;
-  localparam [QUARTER_WIDTH-1:0] QUARTERS_AGED = 2'd2;
   localparam [WT_INDEX_WIDTH-1:0] OWN_INDEX = ENTRY[WT_INDEX_WIDTH-1:0];
 
   input wire clk;
@@ -116,12 +109,7 @@ module iocb_order_table_write_entry #(
   input wire read_bypass_line;
   input wire [WT_INDEX_WIDTH-1:0] read_bypass_index;
   input wire read_found_ido;
-  input wire age_write_valid;
-  input wire [QUARTER_WIDTH-1:0] age_write_quarter;
-  input wire age_read_valid;
-  input wire [QUARTER_WIDTH-1:0] age_read_quarter;
-  input wire previous_read_valid;
-  input wire [QUARTER_WIDTH-1:0] previous_read_quarter;
+  input wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
   input wire link_valid;
   input wire [WT_INDEX_WIDTH-1:0] link_index;
   input wire [ID_WIDTH-1:0] link_id;
@@ -169,7 +157,8 @@ module iocb_order_table_write_entry #(
   output wire [WT_INDEX_WIDTH-1:0] chain_index;
 
   // Stamps are compared modulo their width, which holds while the two are
-  // less than half the stamp range apart.
+  // less than half the stamp range apart. A write stamp that is not aged
+  // lies within a few ARs of the read frontier, and so does every read.
   function automatic stamp_older;
     input [IOCB_STAMP_WIDTH-1:0] first;
     input [IOCB_STAMP_WIDTH-1:0] second;
@@ -180,23 +169,14 @@ module iocb_order_table_write_entry #(
     end
   endfunction
 
-  // A stamp is aged once the acceptance count has moved two quarters past
-  // it, and from then on it is older than every read still to come. Write
-  // stamps never lag a live write, so three quarters also counts for them.
-  // Read stamps can lag a write, so only exactly two quarters counts.
+  // A stamp is aged once the read frontier has passed it, and from then on
+  // the write is older than every read still to come. The frontier is
+  // compared every cycle and moves by one AR at a time, so it cannot pass a
+  // stamp unseen however long the write waits.
   function automatic aging;
-    input [QUARTER_WIDTH-1:0] quarter;
-    input write_valid;
-    input [QUARTER_WIDTH-1:0] write_quarter;
-    input read_valid;
-    input [QUARTER_WIDTH-1:0] read_quarter;
-    reg [QUARTER_WIDTH-1:0] write_ahead;
-    reg [QUARTER_WIDTH-1:0] read_ahead;
+    input [IOCB_STAMP_WIDTH-1:0] stamp;
     begin
-      write_ahead = write_quarter - quarter;
-      read_ahead = read_quarter - quarter;
-      aging = (write_valid && write_ahead[QUARTER_WIDTH-1]) ||
-          (read_valid && read_ahead == QUARTERS_AGED);
+      aging = stamp_older(stamp, read_frontier);
     end
   endfunction
 
@@ -400,13 +380,7 @@ module iocb_order_table_write_entry #(
     ido_next = ido_reg;
     relaxed_next = relaxed_reg;
     stamp_next = stamp_reg;
-    aged_next = aged_reg || aging(
-      stamp_reg[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH],
-      age_write_valid,
-      age_write_quarter,
-      age_read_valid,
-      age_read_quarter
-    );
+    aged_next = aged_reg || aging(stamp_reg);
     pred_valid_next = pred_valid_reg;
     pred_index_next = pred_index_reg;
     pred_stamp_next = pred_stamp_reg;
@@ -433,13 +407,7 @@ module iocb_order_table_write_entry #(
         carried_stamp = pred_stamp_reg[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
         pred_aged_next[list] = pred_aged_reg[list];
       end
-      pred_aged_next[list] = pred_aged_next[list] || aging(
-        carried_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH],
-        age_write_valid,
-        age_write_quarter,
-        age_read_valid,
-        age_read_quarter
-      );
+      pred_aged_next[list] = pred_aged_next[list] || aging(carried_stamp);
 
       // A new write behind this one wins over a successor leaving in the same
       // cycle, because the link has already stepped past the leaving write.
@@ -473,30 +441,13 @@ module iocb_order_table_write_entry #(
       ido_next = link_ido;
       relaxed_next = link_relaxed;
       stamp_next = link_stamp;
-      aged_next = aging(
-        link_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH],
-        age_write_valid,
-        age_write_quarter,
-        age_read_valid,
-        age_read_quarter
-      ) || aging(
-        link_stamp[IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH],
-        1'b0,
-        age_write_quarter,
-        previous_read_valid,
-        previous_read_quarter
-      );
+      aged_next = aging(link_stamp);
       pred_valid_next = link_pred_valid;
       pred_index_next = link_pred_index;
       pred_stamp_next = link_pred_stamp;
       for (list = 0; list < LISTS; list = list + 1) begin
-        pred_aged_next[list] = link_pred_aged[list] || aging(
-          link_pred_stamp[list*IOCB_STAMP_WIDTH+IOCB_STAMP_WIDTH-1-:QUARTER_WIDTH],
-          age_write_valid,
-          age_write_quarter,
-          age_read_valid,
-          age_read_quarter
-        );
+        pred_aged_next[list] = link_pred_aged[list] ||
+            aging(link_pred_stamp[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]);
       end
       succ_valid_next = {LISTS{1'b0}};
       succ_chainable_next = {LISTS{1'b0}};

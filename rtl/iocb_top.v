@@ -311,6 +311,7 @@ module iocb_top #(
   wire [LINE_ADDR_WIDTH-1:0] rline_line;
   wire [IOCB_LINE_BYTES-1:0] rline_mask;
   wire [IOCB_STAMP_WIDTH-1:0] rline_stamp;
+  wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
   wire [R_INDEX_WIDTH-1:0] rline_rbidx;
 
   // BURST RECORDS
@@ -626,6 +627,7 @@ module iocb_top #(
       .m_rline_line(rline_line),
       .m_rline_mask(rline_mask),
       .m_rline_stamp(rline_stamp),
+      .m_read_frontier(read_frontier),
       .m_rline_rbidx(rline_rbidx),
       .m_bburst_valid(bburst_valid),
       .m_bburst_ready(bburst_ready),
@@ -716,6 +718,7 @@ module iocb_top #(
       .s_rline_line(rline_line),
       .s_rline_mask(rline_mask),
       .s_rline_stamp(rline_stamp),
+      .s_read_frontier(read_frontier),
       .s_rline_rbidx(rline_rbidx),
       .wt_free_valid(wt_free_valid),
       .wt_free_index(wt_free_index),

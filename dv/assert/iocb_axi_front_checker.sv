@@ -58,7 +58,8 @@ module iocb_axi_front_checker #(
     input logic [            4*ID_WIDTH-1:0] aw_pending_id,
     input logic [                  4*12-1:0] aw_pending_stamp,
     input logic [                       3:0] ar_pending_valid,
-    input logic [                  4*12-1:0] ar_pending_stamp
+    input logic [                  4*12-1:0] ar_pending_stamp,
+    input logic [                      11:0] read_frontier
 );
 
   localparam logic [3:0] AXOP_BARRIER = 4'h3;
@@ -173,15 +174,16 @@ module iocb_axi_front_checker #(
   else $error("%m: ready or valid asserted in the cycle after reset");
 
   // HANDSHAKES
+  // A stalled write line may have its stamp raised to the read floor.
   wline_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_wline_valid && !m_wline_ready |=> m_wline_valid && $stable(
       m_wline_line
   ) && $stable(
       m_wline_id
-  ) && $stable(
+  ) && ($stable(
       m_wline_stamp
-  ) && $stable(
+  ) || m_wline_stamp == $past(read_frontier) - 12'd1) && $stable(
       m_wline_bidx
   ))
   else $error("%m: write line dropped or changed while stalled");
@@ -292,9 +294,10 @@ module iocb_axi_front_checker #(
     return 1'b0;
   endfunction
 
+  // A write shares its stamp with the last read accepted before it.
   function automatic bit older_read(logic [11:0] stamp);
     for (int entry = 0; entry < 4; entry++) begin
-      if (ar_pending_valid[entry] && older(ar_pending_stamp[entry*12+:12], stamp)) begin
+      if (ar_pending_valid[entry] && !older(stamp, ar_pending_stamp[entry*12+:12])) begin
         return 1'b1;
       end
     end
@@ -383,5 +386,6 @@ bind iocb_axi_front iocb_axi_front_checker #(
     .aw_pending_id(aw_pending_id),
     .aw_pending_stamp(aw_pending_stamp),
     .ar_pending_valid(ar_pending_valid),
-    .ar_pending_stamp(ar_pending_stamp)
+    .ar_pending_stamp(ar_pending_stamp),
+    .read_frontier(read_frontier)
 );

@@ -20,6 +20,7 @@ module iocb_order_table_checker #(
     s_rline_tag,
     s_rline_line,
     s_rline_stamp,
+    s_read_frontier,
     wt_free_valid,
     wt_free_index,
     wt_alloc_valid,
@@ -68,6 +69,7 @@ module iocb_order_table_checker #(
   input logic [IOCB_TAG_WIDTH-1:0] s_rline_tag;
   input logic [LINE_ADDR_WIDTH-1:0] s_rline_line;
   input logic [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;
+  input logic [IOCB_STAMP_WIDTH-1:0] s_read_frontier;
   input logic wt_free_valid;
   input logic [INDEX_WIDTH-1:0] wt_free_index;
   input logic wt_alloc_valid;
@@ -93,10 +95,12 @@ module iocb_order_table_checker #(
   input logic [INDEX_WIDTH-1:0] link_write_index_reg;
 
   // INPUT HANDSHAKES
+  // A stalled write line may have its stamp raised to the read floor.
   wline_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_wline_valid && !s_wline_ready |=> s_wline_valid &&
-      $stable({s_wline_id, s_wline_tag, s_wline_opcode, s_wline_line, s_wline_stamp}))
+      $stable({s_wline_id, s_wline_tag, s_wline_opcode, s_wline_line}) &&
+      ($stable(s_wline_stamp) || s_wline_stamp == $past(s_read_frontier) - 1'b1))
   else $error("%m: write line dropped or changed while stalled");
 
   rline_held :
@@ -104,6 +108,17 @@ module iocb_order_table_checker #(
       s_rline_valid && !s_rline_ready |=> s_rline_valid &&
       $stable({s_rline_id, s_rline_tag, s_rline_line, s_rline_stamp}))
   else $error("%m: read line dropped or changed while stalled");
+
+  // Stamps are compared modulo their width, so every read must arrive at or
+  // just above the frontier.
+  logic [IOCB_STAMP_WIDTH-1:0] read_ahead;
+
+  assign read_ahead = s_rline_stamp - s_read_frontier;
+
+  read_at_frontier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rline_valid |-> !read_ahead[IOCB_STAMP_WIDTH-1])
+  else $error("%m: read line with stamp %0d below the frontier %0d", s_rline_stamp, s_read_frontier);
 
   // TRACKER INPUTS
   retire_live :
@@ -218,6 +233,7 @@ bind iocb_order_table iocb_order_table_checker #(
     .s_rline_tag(s_rline_tag),
     .s_rline_line(s_rline_line),
     .s_rline_stamp(s_rline_stamp),
+    .s_read_frontier(s_read_frontier),
     .wt_free_valid(wt_free_valid),
     .wt_free_index(wt_free_index),
     .wt_alloc_valid(wt_alloc_valid),

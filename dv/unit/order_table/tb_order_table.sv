@@ -55,6 +55,7 @@ module tb_order_table #(
   logic [LINE_ADDR_WIDTH-1:0] s_rline_line;
   logic [IOCB_LINE_BYTES-1:0] s_rline_mask;
   logic [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;
+  logic [IOCB_STAMP_WIDTH-1:0] s_read_frontier;
   logic [R_INDEX_WIDTH-1:0] s_rline_rbidx;
   logic wt_free_valid;
   logic [WT_INDEX_WIDTH-1:0] wt_free_index;
@@ -132,6 +133,7 @@ module tb_order_table #(
       .s_rline_line(s_rline_line),
       .s_rline_mask(s_rline_mask),
       .s_rline_stamp(s_rline_stamp),
+      .s_read_frontier(s_read_frontier),
       .s_rline_rbidx(s_rline_rbidx),
       .wt_free_valid(wt_free_valid),
       .wt_free_index(wt_free_index),
@@ -209,6 +211,7 @@ module tb_order_table #(
   int next_serial;
   int next_name;
   longint next_stamp;
+  longint next_read_number;
   order_model model;
   burst_item write_bursts[$];
   burst_item read_bursts[$];
@@ -260,6 +263,12 @@ module tb_order_table #(
     burst.name = next_name++;
     burst.write = write;
     burst.stamp = next_stamp++;
+    if (write) begin
+      burst.read_number = next_read_number - 1;
+    end else begin
+      burst.read_number = next_read_number;
+      next_read_number++;
+    end
     burst.id = id;
     burst.tag = tag;
     burst.relaxed = relaxed;
@@ -313,7 +322,11 @@ module tb_order_table #(
     burst_item burst;
     bit write;
     int lines;
-    if (percent() < skip_percent) next_stamp += longint'($urandom_range(20, 1));
+    if (percent() < skip_percent) begin
+      int skipped = $urandom_range(20, 1);
+      next_stamp += longint'(skipped);
+      next_read_number += longint'($urandom_range(skipped, 0));
+    end
     write = percent() < write_percent;
     burst = new_burst(write, id_base + $urandom_range(id_count - 1, 0), $urandom_range(tag_count - 1, 0),
                       percent() < relaxed_percent, percent() < ido_percent);
@@ -806,6 +819,12 @@ module tb_order_table #(
     end
   endtask
 
+  // The oldest read still to be handed over, as the front end reports it.
+  function automatic logic [IOCB_STAMP_WIDTH-1:0] read_frontier();
+    longint number = (read_bursts.size() > 0) ? read_bursts[0].read_number : next_read_number;
+    return number[IOCB_STAMP_WIDTH-1:0];
+  endfunction
+
   task automatic present_lines(bit write_take, bit read_take);
     burst_item burst;
     longint line;
@@ -827,7 +846,7 @@ module tb_order_table #(
         s_wline_opcode <= burst.opcode[IOCB_OPCODE_WIDTH-1:0];
         s_wline_rtype <= burst.rtype[IOCB_RTYPE_WIDTH-1:0];
         s_wline_line <= line[LINE_ADDR_WIDTH-1:0];
-        s_wline_stamp <= burst.stamp[IOCB_STAMP_WIDTH-1:0];
+        s_wline_stamp <= burst.read_number[IOCB_STAMP_WIDTH-1:0];
         s_wline_bidx <= burst.buffer_index[B_INDEX_WIDTH-1:0];
       end
     end
@@ -850,10 +869,12 @@ module tb_order_table #(
         s_rline_rtype <= burst.rtype[IOCB_RTYPE_WIDTH-1:0];
         s_rline_line <= line[LINE_ADDR_WIDTH-1:0];
         s_rline_mask <= line_mask(line);
-        s_rline_stamp <= burst.stamp[IOCB_STAMP_WIDTH-1:0];
+        s_rline_stamp <= burst.read_number[IOCB_STAMP_WIDTH-1:0];
         s_rline_rbidx <= burst.buffer_index[R_INDEX_WIDTH-1:0];
       end
     end
+
+    s_read_frontier <= read_frontier();
   endtask
 
   // One cycle of the front end, trackers and maintenance unit. Outputs are
@@ -930,6 +951,7 @@ module tb_order_table #(
     device_cycle = -1;
     s_wline_valid = 1'b0;
     s_rline_valid = 1'b0;
+    s_read_frontier = read_frontier();
     wt_free_valid = 1'b0;
     wt_free_index = '0;
     rt_free_valid = 1'b0;
@@ -1475,7 +1497,9 @@ module tb_order_table #(
     id_count = (IDS - 1 < 4) ? IDS - 1 : 4;
     bursts_left = 1 << 30;
     generating = 1'b1;
-    while (next_stamp - held.stamp < distance) @(negedge clk);
+    while (next_stamp - held.stamp < distance ||
+           (write_share < 100 && next_read_number - held.read_number < distance))
+      @(negedge clk);
     generating = 1'b0;
     while (write_bursts.size() > 0 || read_bursts.size() > 0) @(negedge clk);
     directed_knobs();
@@ -1557,6 +1581,7 @@ module tb_order_table #(
     next_serial = 0;
     next_name = 0;
     next_stamp = 100;
+    next_read_number = 40;
     generating = 1'b0;
     bursts_left = 0;
     clk = 1'b0;

@@ -10,6 +10,7 @@ package tb_order_table_pkg;
     bit write;
     bit barrier;
     longint stamp;  // acceptance count, never wraps
+    longint read_number;  // own AR number, or that of the last AR before a write
     int id;
     int tag;
     bit relaxed;
