@@ -317,6 +317,7 @@ module iocb_axi_front_split #(
 
   // LOCAL ERROR CHECKS
   wire opcode_bad;
+  wire device_refused;
   wire wrap_len_bad;
   wire shape_bad;
   wire unmapped;
@@ -335,7 +336,11 @@ module iocb_axi_front_split #(
 
   assign wrap_len_bad = head_len != WRAP_LEN_2 && head_len != WRAP_LEN_4 &&
       head_len != WRAP_LEN_8 && head_len != WRAP_LEN_16;
-  assign shape_bad = opcode_bad || head_size > BUS_SIZE_CODE || (!is_incr && !is_wrap) ||
+  // Maintenance and atomics need a cacheable line, so a device region refuses them.
+  assign device_refused = map_type == IOCB_RTYPE_DEVICE && !is_barrier &&
+      head_opcode != IOCB_AXOP_NORMAL;
+  assign shape_bad = opcode_bad || device_refused || head_size > BUS_SIZE_CODE ||
+      (!is_incr && !is_wrap) ||
       (is_wrap && wrap_len_bad) ||
       (is_incr && page_overflow != {(SPAN_WIDTH - IOCB_PAGE_OFFSET) {1'b0}});
   assign unmapped = !is_barrier && map_type == IOCB_RTYPE_UNMAPPED;
