@@ -83,6 +83,7 @@ module iocb_fabric_port #(
     s_wb_poison,
     s_wb_comp,
     s_wb_reserved,
+    s_wb_credits,
     s_ack_valid,
     s_ack_ready,
     s_ack_index,
@@ -224,6 +225,7 @@ module iocb_fabric_port #(
   input wire s_wb_poison;
   input wire s_wb_comp;
   input wire s_wb_reserved;
+  output wire [IOCB_CREDIT_WIDTH-1:0] s_wb_credits;  // unreserved data credits in hand
   input wire s_ack_valid;
   output wire s_ack_ready;
   input wire [WT_INDEX_WIDTH-1:0] s_ack_index;
@@ -342,6 +344,7 @@ module iocb_fabric_port #(
       .wreq_available(wreq_available),
       .dat_available(dat_available),
       .dat_unreserved_available(dat_unreserved_available),
+      .dat_unreserved_count(s_wb_credits),
       .rsp_available(rsp_available),
       .rsp_unreserved_available(rsp_unreserved_available),
       .credit_errors(credit_errors),

@@ -18,6 +18,7 @@ module iocb_fabric_port_credits #(
     wreq_available,
     dat_available,
     dat_unreserved_available,
+    dat_unreserved_count,
     rsp_available,
     rsp_unreserved_available,
     credit_errors,
@@ -65,6 +66,7 @@ module iocb_fabric_port_credits #(
   output wire wreq_available;
   output wire dat_available;
   output wire dat_unreserved_available;
+  output wire [IOCB_CREDIT_WIDTH-1:0] dat_unreserved_count;
   output wire rsp_available;
   output wire rsp_unreserved_available;
   output wire [IOCB_CREDIT_ERRORS-1:0] credit_errors;
@@ -164,6 +166,8 @@ module iocb_fabric_port_credits #(
   assign wreq_available = wreq_count_reg != {CREDIT_WIDTH{1'b0}};
   assign dat_available = dat_count_reg != {CREDIT_WIDTH{1'b0}};
   assign dat_unreserved_available = dat_count_reg > RESERVE;
+  assign dat_unreserved_count = dat_unreserved_available ? dat_count_reg - RESERVE :
+      {CREDIT_WIDTH{1'b0}};
   assign rsp_available = rsp_count_reg != {CREDIT_WIDTH{1'b0}};
   assign rsp_unreserved_available = rsp_count_reg > RESERVE;
 

@@ -456,6 +456,7 @@ module iocb_top #(
   wire wb_poison;
   wire wb_comp;
   wire wb_reserved;
+  wire [IOCB_CREDIT_WIDTH-1:0] wb_credits;
   wire ack_valid;
   wire ack_ready;
   wire [WT_INDEX_WIDTH-1:0] ack_index;
@@ -830,6 +831,7 @@ module iocb_top #(
       .m_wb_poison(wb_poison),
       .m_wb_comp(wb_comp),
       .m_wb_reserved(wb_reserved),
+      .m_wb_credits(wb_credits),
       .m_ack_valid(ack_valid),
       .m_ack_ready(ack_ready),
       .m_ack_index(ack_index),
@@ -1091,6 +1093,7 @@ module iocb_top #(
       .s_wb_poison(wb_poison),
       .s_wb_comp(wb_comp),
       .s_wb_reserved(wb_reserved),
+      .s_wb_credits(wb_credits),
       .s_ack_valid(ack_valid),
       .s_ack_ready(ack_ready),
       .s_ack_index(ack_index),

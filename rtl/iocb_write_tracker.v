@@ -68,6 +68,7 @@ module iocb_write_tracker #(
     m_wb_poison,
     m_wb_comp,
     m_wb_reserved,
+    m_wb_credits,
     m_ack_valid,
     m_ack_ready,
     m_ack_index,
@@ -162,6 +163,7 @@ module iocb_write_tracker #(
   output wire m_wb_poison;
   output wire m_wb_comp;
   output wire m_wb_reserved;
+  input wire [IOCB_CREDIT_WIDTH-1:0] m_wb_credits;
   output wire m_ack_valid;
   input wire m_ack_ready;
   output wire [WT_INDEX_WIDTH-1:0] m_ack_index;
@@ -624,7 +626,8 @@ module iocb_write_tracker #(
       .m_wb_data(m_wb_data),
       .m_wb_poison(m_wb_poison),
       .m_wb_comp(m_wb_comp),
-      .m_wb_reserved(m_wb_reserved)
+      .m_wb_reserved(m_wb_reserved),
+      .m_wb_credits(m_wb_credits)
   );
 
   // DEVICE COMPLETION AND RETIRE

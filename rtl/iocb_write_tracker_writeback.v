@@ -35,7 +35,8 @@ module iocb_write_tracker_writeback #(
     m_wb_data,
     m_wb_poison,
     m_wb_comp,
-    m_wb_reserved
+    m_wb_reserved,
+    m_wb_credits
 );
 
   `include "iocb_defs.vh"
@@ -86,6 +87,7 @@ module iocb_write_tracker_writeback #(
   output wire m_wb_poison;
   output wire m_wb_comp;
   output wire m_wb_reserved;
+  input wire [IOCB_CREDIT_WIDTH-1:0] m_wb_credits;
 
   // RAMS
   wire [IOCB_LINE_WIDTH-1:0] obuf_data;
@@ -243,8 +245,16 @@ module iocb_write_tracker_writeback #(
 
   // SPACE
   // A start is allowed only if its queue can take it with the line already
-  // in the read stage, whatever the fabric port does this cycle.
-  assign normal_space = (normal_count < QUEUE_LAST) | ((normal_count == QUEUE_LAST) & ~normal_push);
+  // in the read stage, whatever the fabric port does this cycle. A normal
+  // start also needs an unreserved data credit that no earlier normal start
+  // has claimed, so a commit is never left waiting in the queue for credits
+  // with its B already sent.
+  wire [IOCB_CREDIT_WIDTH-1:0] normal_claimed;
+
+  assign normal_claimed = {{(IOCB_CREDIT_WIDTH - QUEUE_COUNT_WIDTH) {1'b0}}, normal_count} +
+      {{(IOCB_CREDIT_WIDTH - 1) {1'b0}}, normal_push};
+  assign normal_space = ((normal_count < QUEUE_LAST) | ((normal_count == QUEUE_LAST) & ~normal_push)) &
+      (normal_claimed < m_wb_credits);
   assign reserved_space = (reserved_count < QUEUE_LAST) |
       ((reserved_count == QUEUE_LAST) & ~reserved_push);
 

@@ -13,6 +13,7 @@ module tb_write_tracker #(
   localparam ADDR_WIDTH = 48;
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
   localparam DEV_INDEX_WIDTH = (RT_INDEX_WIDTH > WT_INDEX_WIDTH) ? RT_INDEX_WIDTH : WT_INDEX_WIDTH;
@@ -142,6 +143,7 @@ module tb_write_tracker #(
   logic m_wb_poison;
   logic m_wb_comp;
   logic m_wb_reserved;
+  logic [IOCB_CREDIT_WIDTH-1:0] m_wb_credits;
   logic m_ack_valid;
   logic m_ack_ready;
   logic [WT_INDEX_WIDTH-1:0] m_ack_index;
@@ -231,6 +233,7 @@ module tb_write_tracker #(
       .m_wb_poison(m_wb_poison),
       .m_wb_comp(m_wb_comp),
       .m_wb_reserved(m_wb_reserved),
+      .m_wb_credits(m_wb_credits),
       .m_ack_valid(m_ack_valid),
       .m_ack_ready(m_ack_ready),
       .m_ack_index(m_ack_index),
@@ -668,6 +671,7 @@ module tb_write_tracker #(
   // Ready follows the fabric port: a held write-back may use any credit,
   // every other one only credits above the reserve.
   assign m_wb_ready = rst_n && (m_wb_reserved ? credits > 0 : credits > SNOOP_DEPTH);
+  assign m_wb_credits = (credits > SNOOP_DEPTH) ? IOCB_CREDIT_WIDTH'(credits - SNOOP_DEPTH) : '0;
 
   // DRIVE
   task automatic drive();
