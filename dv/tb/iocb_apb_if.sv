@@ -11,5 +11,6 @@ interface iocb_apb_if (
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
+  logic        irq;                     // bridge interrupt, watched only
 
 endinterface

@@ -15,6 +15,7 @@ package iocb_tb_pkg;
   `include "env/iocb_tests_corner.svh"
   `include "env/iocb_tests_target.svh"
   `include "env/iocb_tests_extra.svh"
+  `include "env/iocb_tests_periph.svh"
   `include "env/iocb_test_select.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND
@@ -187,6 +188,8 @@ module iocb_tb #(
   );
 
   // Unused upper bits of the wide interface fields read as zero.
+  assign apb.irq = irq;
+
   if (ID_WIDTH < 16) begin : g_id_pad
     assign axi.bid[15:ID_WIDTH] = '0;
     assign axi.rid[15:ID_WIDTH] = '0;

@@ -26,6 +26,7 @@ class iocb_axi_burst;
   bit [511:0] wdata[$];
   bit [63:0]  wstrb[$];
   int         w_lead;                   // W may start before AW when set
+  bit         w_hold;                   // W waits while set
 
   // Filled at acceptance
   longint     accept_order;

@@ -140,7 +140,7 @@ class iocb_axi_master;
     // WRITE DATA
     if (!w_valid && w_queue.size() > 0 && chance(w_percent)) begin
       iocb_axi_burst burst = w_queue[0];
-      if (burst.w_lead != 0 || aw_accepted.exists(burst.serial)) begin
+      if (!burst.w_hold && (burst.w_lead != 0 || aw_accepted.exists(burst.serial))) begin
         w_valid = 1;
         vif.wdata <= burst.wdata[w_beat];
         vif.wstrb <= burst.wstrb[w_beat];

@@ -100,6 +100,34 @@ class iocb_env;
                                          fabric_vif.m_fab_dat_poison);
       if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
     end
+    if (fabric_vif.m_fab_dat_valid && fabric_vif.m_fab_dat_comp) begin
+      string message = model.device_issue_seen(1, fabric_vif.m_fab_dat_addr, fabric_vif.m_fab_dat_mask,
+                                               fabric_vif.m_fab_dat_txn, 1);
+      if (message == "")
+        message = model.device_write_seen(fabric_vif.m_fab_dat_addr, fabric_vif.m_fab_dat_opcode,
+                                          fabric_vif.m_fab_dat_mask, fabric_vif.m_fab_dat_data,
+                                          fabric_vif.m_fab_dat_poison, fabric_vif.m_fab_dat_txn);
+      if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+    end
+    if (fabric_vif.m_fab_wreq_valid) begin
+      string message = model.ownership_request_seen(fabric_vif.m_fab_wreq_addr);
+      if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+    end
+    if (fabric_vif.m_fab_rreq_valid && fabric_vif.m_fab_rreq_opcode == IOCB_REQ_READ_DEVICE) begin
+      string message = model.device_issue_seen(0, fabric_vif.m_fab_rreq_addr, fabric_vif.m_fab_rreq_mask,
+                                               fabric_vif.m_fab_rreq_txn, fabric_vif.m_fab_rreq_allow_retry);
+      if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+    end
+    if (fabric_vif.s_fab_dat_valid && fabric_vif.s_fab_dat_opcode == IOCB_DAT_READ_DATA)
+      model.device_answer_seen(fabric_vif.s_fab_dat_txn);
+    if (fabric_vif.s_fab_rsp_valid && fabric_vif.s_fab_rsp_opcode == IOCB_RSP_COMPLETION
+        && !fabric_vif.s_fab_rsp_txn[IOCB_TXN_READ_BIT])
+      model.device_completed(fabric_vif.s_fab_rsp_txn);
+    if (fabric_vif.s_fab_rsp_valid)
+      model.inbound_seen(1, fabric_vif.s_fab_rsp_opcode, fabric_vif.s_fab_rsp_txn, fabric_vif.s_fab_rsp_error, 0);
+    if (fabric_vif.s_fab_dat_valid)
+      model.inbound_seen(0, fabric_vif.s_fab_dat_opcode, fabric_vif.s_fab_dat_txn, fabric_vif.s_fab_dat_error,
+                         fabric_vif.s_fab_dat_poison);
     if (fabric_vif.m_fab_rsp_valid && fabric_vif.m_fab_rsp_opcode == IOCB_RSP_SNOOP_RELEASED)
       released_snoops++;
     if (fabric_vif.s_fab_rsp_valid && fabric_vif.s_fab_rsp_opcode == IOCB_RSP_RETRY) begin
@@ -231,6 +259,11 @@ class iocb_env;
   function void inject_read_error(bit [41:0] line, bit [1:0] code);
     cfg.set_read_error(line, code);
     model.read_error[line] = code;
+  endfunction
+
+  function void inject_completion_error(bit [41:0] line, bit [1:0] code);
+    cfg.set_completion_error(line, code);
+    model.completion_error[line] = code;
   endfunction
 
   function void inject_read_poison(bit [41:0] line);

@@ -11,6 +11,15 @@ class iocb_write_record;
   bit [63:0]  mask;
   bit [511:0] data;
   bit         poison;                   // line is poisoned after this write
+  bit         aw_poison;
+  bit         device;
+  bit         sent;                     // device write handed to the home
+endclass
+
+class iocb_device_access;
+  bit        is_write;
+  bit [41:0] line;
+  bit [63:0] mask;
 endclass
 
 class iocb_region;
@@ -38,6 +47,19 @@ class iocb_ref_model;
   bit [1:0]   grant_error[bit [41:0]];
   bit [1:0]   read_error[bit [41:0]];
   bit         read_poison[bit [41:0]];
+  bit [1:0]   completion_error[bit [41:0]];
+  bit         read_timeout[bit [41:0]];  // reads of the line time out
+
+  // DEVICE ORDER
+  iocb_device_access device_queue[$];   // in order of acceptance
+  iocb_write_record  device_txn[int];
+  int                device_open[int];  // device lines not completed, by burst serial
+  bit                device_busy;
+  bit [8:0]          device_busy_txn;
+  int                device_accesses;
+
+  // ERROR COUNTS
+  int         expected_errors[IOCB_ERR_TYPES];
 
   longint     order_counter;
   iocb_write_record uncommitted[$];     // in order of acceptance
@@ -90,6 +112,7 @@ class iocb_ref_model;
     if (burst.burst == IOCB_BURST_WRAP && !burst.wrap_length_legal()) return 1;
     if (burst.size_bytes() > bus_bytes) return 1;
     if (burst.is_write) return !(burst.opcode inside {IOCB_AXOP_NORMAL, IOCB_AXOP_BARRIER});
+    if (burst.opcode inside {IOCB_AXOP_CLEAN, IOCB_AXOP_INVALIDATE}) return decode(burst.addr) == IOCB_RTYPE_DEVICE;
     return burst.opcode != IOCB_AXOP_NORMAL;
   endfunction
 
@@ -123,12 +146,15 @@ class iocb_ref_model;
   // WRITES
   function bit [1:0] write_accepted(iocb_axi_burst burst, int cycle);
     bit [1:0] result;
+    bit       device;
     burst.accept_order = order_counter++;
     burst.accept_cycle = cycle;
     burst.split();
     result = local_result(burst);
+    count_local_error(result);
     if (result == IOCB_RESP_OKAY && burst.opcode == IOCB_AXOP_BARRIER) barriers.push_back(burst.accept_order);
     if (result != IOCB_RESP_OKAY || burst.opcode == IOCB_AXOP_BARRIER) return result;
+    device = decode(burst.addr) == IOCB_RTYPE_DEVICE;
     foreach (burst.ops[n]) begin
       iocb_line_op op = burst.ops[n];
       iocb_write_record record = new();
@@ -144,17 +170,173 @@ class iocb_ref_model;
       record.accept_cycle = cycle;
       record.mask = op.mask;
       record.data = op.data;
-      grant_poison = (op.mask != '1) && last_poison(op.line);
-      record.poison = burst.poison || grant_poison;
-      if (grant_error.exists(op.line) && grant_error[op.line] != IOCB_FAB_OK) begin
-        record.poison = 1;
-        result = worse(result, fabric_response(grant_error[op.line]));
+      record.aw_poison = burst.poison;
+      if (device) begin
+        iocb_device_access access = new();
+        record.device = 1;
+        record.poison = burst.poison;
+        if (completion_error.exists(op.line))
+          result = worse(result, fabric_response(completion_error[op.line]));
+        access.is_write = 1;
+        access.line = op.line;
+        access.mask = op.mask;
+        device_queue.push_back(access);
+        device_open[burst.serial]++;
+      end else begin
+        grant_poison = (op.mask != '1) && last_poison(op.line);
+        record.poison = burst.poison || grant_poison;
+        if (grant_error.exists(op.line) && grant_error[op.line] != IOCB_FAB_OK) begin
+          record.poison = 1;
+          result = worse(result, fabric_response(grant_error[op.line]));
+        end
+        if (grant_poison) result = worse(result, IOCB_RESP_SLVERR);
       end
-      if (grant_poison) result = worse(result, IOCB_RESP_SLVERR);
       history[op.line].push_back(record);
       uncommitted.push_back(record);
     end
     return result;
+  endfunction
+
+  // DEVICE ACCESSES
+  function void read_accepted(iocb_axi_burst burst, bit [1:0] local_resp);
+    if (local_resp != IOCB_RESP_OKAY || burst.opcode != IOCB_AXOP_NORMAL) return;
+    if (decode(burst.addr) != IOCB_RTYPE_DEVICE) return;
+    foreach (burst.ops[n]) begin
+      iocb_device_access access = new();
+      access.line = burst.ops[n].line;
+      access.mask = burst.ops[n].mask;
+      device_queue.push_back(access);
+    end
+  endfunction
+
+  // A new device request must be the oldest device access not yet issued,
+  // with none outstanding. A resend after a credit grant is not new.
+  function string device_issue_seen(bit is_write, bit [41:0] line, bit [63:0] mask, bit [8:0] txn,
+                                    bit allow_retry);
+    iocb_device_access expected;
+    if (!allow_retry) return "";
+    if (device_busy)
+      return $sformatf("device %s of line %h issued while txn %h is outstanding", is_write ? "write" : "read",
+                       line, device_busy_txn);
+    if (device_queue.size() == 0)
+      return $sformatf("device %s of line %h with no device access accepted", is_write ? "write" : "read", line);
+    expected = device_queue.pop_front();
+    device_busy = 1;
+    device_busy_txn = txn;
+    device_accesses++;
+    if (expected.is_write != is_write || expected.line != line)
+      return $sformatf("device %s of line %h issued, the oldest device access is a %s of line %h",
+                       is_write ? "write" : "read", line, expected.is_write ? "write" : "read", expected.line);
+    if (!is_write && mask != expected.mask)
+      return $sformatf("READ_DEVICE of line %h has mask %h, expected %h", line, mask, expected.mask);
+    return "";
+  endfunction
+
+  function void device_answer_seen(bit [8:0] txn);
+    if (device_busy && txn == device_busy_txn) device_busy = 0;
+  endfunction
+
+  // The device write of a line is its oldest write not yet sent. It counts
+  // as committed when its COMPLETION arrives.
+  function string device_write_seen(bit [41:0] line, bit [3:0] opcode, bit [63:0] mask, bit [511:0] data,
+                                    bit poison, bit [8:0] txn);
+    iocb_write_record record;
+    bit [511:0] bits;
+    if (history.exists(line)) begin
+      foreach (history[line][k]) begin
+        if (!history[line][k].committed && !history[line][k].sent) begin
+          record = history[line][k];
+          break;
+        end
+      end
+    end
+    if (record == null || !record.device) return $sformatf("device write of line %h with no device write accepted", line);
+    record.sent = 1;
+    device_txn[int'(txn)] = record;
+    if (opcode != ((record.mask == '1) ? IOCB_DAT_WB_FULL : IOCB_DAT_WB_PARTIAL))
+      return $sformatf("device write of line %h has opcode %0d for mask %h", line, opcode, record.mask);
+    if (opcode == IOCB_DAT_WB_PARTIAL && mask != record.mask)
+      return $sformatf("device write of line %h has mask %h, expected %h", line, mask, record.mask);
+    if (poison != record.poison)
+      return $sformatf("device write of line %h has poison %0d, expected %0d", line, poison, record.poison);
+    bits = mask_bits(record.mask);
+    if (((data ^ record.data) & bits) != 0 || (data & ~bits) != 0)
+      return $sformatf("device write of line %h carries %h, expected %h with zero outside mask %h", line, data,
+                       record.data & bits, record.mask);
+    return order_check(record, line);
+  endfunction
+
+  function void device_completed(bit [8:0] txn);
+    iocb_write_record record;
+    if (!device_txn.exists(int'(txn))) return;
+    record = device_txn[int'(txn)];
+    device_txn.delete(int'(txn));
+    record.committed = 1;
+    commits++;
+    foreach (uncommitted[n]) begin
+      if (uncommitted[n] == record) begin
+        uncommitted.delete(n);
+        break;
+      end
+    end
+    if (device_open.exists(record.serial)) device_open[record.serial]--;
+    device_answer_seen(txn);
+  endfunction
+
+  // The oldest open write of a line is the one that may ask for it.
+  function string ownership_request_seen(bit [41:0] line);
+    iocb_write_record record;
+    if (!history.exists(line)) return $sformatf("ownership request for line %h with no write accepted", line);
+    foreach (history[line][k]) begin
+      if (!history[line][k].committed) begin
+        record = history[line][k];
+        break;
+      end
+    end
+    if (record == null) return $sformatf("ownership request for line %h with every write committed", line);
+    foreach (barriers[n])
+      if (barriers[n] < record.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
+        return $sformatf("ownership request for line %h past a barrier with line %h still uncommitted ahead of it",
+                         line, uncommitted[0].line);
+    return "";
+  endfunction
+
+  function string b_check(iocb_axi_burst burst);
+    if (burst.is_write && burst.opcode == IOCB_AXOP_BARRIER && uncommitted.size() > 0
+        && uncommitted[0].order < burst.accept_order)
+      return $sformatf("B of barrier %s with the write to line %h ahead of it uncommitted", burst.describe(),
+                       uncommitted[0].line);
+    if (device_open.exists(burst.serial) && device_open[burst.serial] > 0)
+      return $sformatf("B of %s before the COMPLETION of %0d of its device lines", burst.describe(),
+                       device_open[burst.serial]);
+    device_open.delete(burst.serial);
+    return "";
+  endfunction
+
+  // ERRORS
+  // Every error event is counted, several in one cycle included.
+  function void count_error(int kind);
+    if (expected_errors[kind] < 16'hFFFF) expected_errors[kind]++;
+  endfunction
+
+  function void count_local_error(bit [1:0] result);
+    if (result == IOCB_RESP_DECERR) count_error(IOCB_ERR_UNMAPPED);
+    else if (result == IOCB_RESP_SLVERR) count_error(IOCB_ERR_UNSUPPORTED);
+  endfunction
+
+  // Inbound answers with an error code or poison. Messages that the bridge
+  // drops as protocol errors are counted by the test that sends them.
+  function void inbound_seen(bit response, bit [3:0] opcode, bit [8:0] txn, bit [1:0] error, bit poison);
+    if (response) begin
+      if (error == IOCB_FAB_OK) return;
+      if (opcode == IOCB_RSP_GRANT) count_error(IOCB_ERR_GRANT);
+      else if (opcode == IOCB_RSP_COMPLETION)
+        count_error(txn[IOCB_TXN_READ_BIT] ? IOCB_ERR_READ : IOCB_ERR_COMPLETION);
+      return;
+    end
+    if (!(opcode inside {IOCB_DAT_READ_DATA, IOCB_DAT_GRANT_DATA, IOCB_DAT_ATOMIC_RESULT})) return;
+    if (error != IOCB_FAB_OK) count_error(opcode == IOCB_DAT_GRANT_DATA ? IOCB_ERR_GRANT : IOCB_ERR_READ);
+    if (poison) count_error(IOCB_ERR_POISON_IN);
   endfunction
 
   // COMMITS
@@ -180,6 +362,7 @@ class iocb_ref_model;
     record = history[line][index];
     record.committed = 1;
     commits++;
+    if (record.aw_poison) count_error(IOCB_ERR_POISON_OUT);
     foreach (uncommitted[n]) begin
       if (uncommitted[n] == record) begin
         uncommitted.delete(n);
@@ -199,7 +382,12 @@ class iocb_ref_model;
     if (((data ^ expected) & checked) != 0)
       return $sformatf("write-back of line %h carries %h, expected %h", line, data & checked, expected & checked);
 
-    // ORDER
+    return order_check(record, line);
+  endfunction
+
+  // A write leaves only behind every older write of its stream, and never
+  // past a barrier with older writes still open.
+  function string order_check(iocb_write_record record, bit [41:0] line);
     if (!record.relaxed) begin
       foreach (uncommitted[n]) begin
         iocb_write_record older = uncommitted[n];
@@ -318,6 +506,10 @@ class iocb_ref_model;
     b_done.delete();
     uncommitted.delete();
     barriers.delete();
+    device_queue.delete();
+    device_txn.delete();
+    device_open.delete();
+    device_busy = 0;
     return mismatches;
   endfunction
 endclass

@@ -73,6 +73,8 @@ class iocb_scoreboard;
     burst.split();
     expect_r.burst = burst;
     expect_r.local_resp = model.local_result(burst);
+    model.count_local_error(expect_r.local_resp);
+    model.read_accepted(burst, expect_r.local_resp);
     foreach (burst.ops[n]) expect_r.lowest.push_back(model.lowest_version(burst, burst.ops[n].line));
     r_expect[burst.id].push_back(expect_r);
     reads_accepted++;
@@ -88,6 +90,10 @@ class iocb_scoreboard;
     end
     expect_b = b_expect[id].pop_front();
     model.b_done[expect_b.burst.serial] = 1;
+    begin
+      string message = model.b_check(expect_b.burst);
+      if (message != "") error($sformatf("cycle %0d: %s", cycle, message));
+    end
     if (resp != expect_b.resp)
       error($sformatf("cycle %0d: B resp %0d for %s, expected %0d", cycle, resp,
                       expect_b.burst.describe(), expect_b.resp));
@@ -164,6 +170,20 @@ class iocb_scoreboard;
                         expect_r.op_user, expect_r.local_resp));
       else if ((expect_r.op_data & iocb_ref_model::mask_bits(op.mask)) != 0)
         error($sformatf("%s: local error beats carry nonzero data", where));
+      return;
+    end
+
+    // MAINTENANCE AND TIMEOUTS
+    if (burst.opcode inside {IOCB_AXOP_CLEAN, IOCB_AXOP_INVALIDATE} || model.read_timeout.exists(line)) begin
+      bit [1:0] expected = IOCB_RESP_SLVERR;
+      if (!model.read_timeout.exists(line))
+        expected = model.completion_error.exists(line) ? iocb_ref_model::fabric_response(model.completion_error[line])
+                                                       : IOCB_RESP_OKAY;
+      if (expect_r.op_resp != expected || expect_r.op_user != 0)
+        error($sformatf("%s: resp %0d ruser %0d, expected %0d and 0", where, expect_r.op_resp, expect_r.op_user,
+                        expected));
+      else if ((expect_r.op_data & iocb_ref_model::mask_bits(op.mask)) != 0)
+        error($sformatf("%s: beats carry nonzero data", where));
       return;
     end
 

@@ -20,6 +20,18 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
+    "periph_error_count": begin iocb_test_periph_error_count test = new(env); return test; end
+    "periph_store_forward": begin iocb_test_periph_store_forward test = new(env); return test; end
+    "periph_maintenance": begin iocb_test_periph_maintenance test = new(env); return test; end
+    "periph_maintenance_device": begin iocb_test_periph_maintenance_device test = new(env); return test; end
+    "periph_device": begin iocb_test_periph_device test = new(env); return test; end
+    "periph_regions": begin iocb_test_periph_regions test = new(env); return test; end
+    "periph_barriers": begin iocb_test_periph_barriers test = new(env); return test; end
+    "periph_timeouts": begin iocb_test_periph_timeouts test = new(env); return test; end
+    "periph_registers": begin iocb_test_periph_registers test = new(env); return test; end
+    "periph_error_log": begin iocb_test_periph_error_log test = new(env); return test; end
+    "periph_link": begin iocb_test_periph_link test = new(env); return test; end
+    "periph_reset": begin iocb_test_periph_reset test = new(env); return test; end
     default: return null;
   endcase
 endfunction

@@ -85,6 +85,10 @@ class home_model;
   bit pulse_driven[4];
   bit message_seen[4];
 
+  // INJECTED MESSAGES
+  home_inject_set inject_queue[$];
+  int             injected_sets;
+
   bit trace;
 
   function new(virtual iocb_fabric_if vif, home_config cfg);
@@ -286,6 +290,7 @@ class home_model;
         entry.active.phase = CPU_OWNED;
     end
     txns.delete();
+    inject_queue.delete();
     pending_acks.delete();
     due_list.delete();
     reverse_batch.delete();
@@ -1093,6 +1098,11 @@ class home_model;
     vif.m_fab_dat_credit <= pulse_driven[HOME_CHANNEL_DAT];
     vif.m_fab_rsp_credit <= pulse_driven[HOME_CHANNEL_RSP];
 
+    if (up && inject_ready()) begin
+      drive_injected();
+      return;
+    end
+
     // SNOOP
     message = (up && snp_credits > 0) ? pick_message(snp_queue) : null;
     vif.s_fab_snp_valid <= message != null;
@@ -1136,6 +1146,71 @@ class home_model;
       vif.s_fab_dat_poison <= message.poison;
       vif.s_fab_dat_data <= message.data;
     end
+  endfunction
+
+  // INJECTION
+  // Each set leaves in the first cycle with a credit on each of its
+  // channels, ahead of the normal queues, and sets leave in queue order.
+  // Responses and data skip the bookkeeping of answers, because the bridge
+  // must drop them. A snoop is recorded so that its answer is expected.
+  function void inject(home_inject_set set);
+    inject_queue.push_back(set);
+  endfunction
+
+  function bit inject_ready();
+    home_inject_set set;
+    if (inject_queue.size() == 0) return 0;
+    set = inject_queue[0];
+    return (set.snoop == null || snp_credits > 0) && (set.response == null || rsp_in_credits > 0)
+        && (set.data == null || dat_in_credits > 0);
+  endfunction
+
+  function void drive_injected();
+    home_inject_set set = inject_queue.pop_front();
+    vif.s_fab_snp_valid <= set.snoop != null;
+    vif.s_fab_rsp_valid <= set.response != null;
+    vif.s_fab_dat_valid <= set.data != null;
+    if (set.snoop != null) begin
+      home_line entry = get_line(set.snoop.line);
+      int       home = set.snoop.home;
+      int       key;
+      for (int attempt = 0; attempt < 256; attempt++) begin
+        key = home * 256 + int'(next_snoop_id[home]);
+        next_snoop_id[home]++;
+        if (!snoops_out.exists(key)) break;
+      end
+      entry.snoop_id = 8'(key % 256);
+      entry.snoop_home = home;
+      entry.snoop_queued = 1;
+      entry.snoop_sent = 1;
+      entry.snoop_cycle = now;
+      entry.write_back_since_snoop = 0;
+      snoops_out[key] = entry;
+      snp_credits--;
+      snoops_sent++;
+      vif.s_fab_snp_opcode <= set.snoop.opcode;
+      vif.s_fab_snp_id <= entry.snoop_id;
+      vif.s_fab_snp_home <= 4'(home);
+      vif.s_fab_snp_addr <= set.snoop.line;
+    end
+    if (set.response != null) begin
+      rsp_in_credits--;
+      vif.s_fab_rsp_opcode <= set.response.opcode;
+      vif.s_fab_rsp_txn <= set.response.txn;
+      vif.s_fab_rsp_home <= 4'(set.response.home);
+      vif.s_fab_rsp_class <= set.response.lane_class;
+      vif.s_fab_rsp_error <= set.response.error;
+    end
+    if (set.data != null) begin
+      dat_in_credits--;
+      vif.s_fab_dat_opcode <= set.data.opcode;
+      vif.s_fab_dat_txn <= set.data.txn;
+      vif.s_fab_dat_home <= 4'(set.data.home);
+      vif.s_fab_dat_error <= set.data.error;
+      vif.s_fab_dat_poison <= set.data.poison;
+      vif.s_fab_dat_data <= set.data.data;
+    end
+    injected_sets++;
   endfunction
 
   // Bookkeeping of an answer in the cycle it leaves. Opcodes of the
@@ -1201,6 +1276,10 @@ class home_model;
           $display("home model: line %h left with owner %s, %0d requests waiting, CPU operation %0d",
                    line, lines[line].owner.name(), lines[line].waiting.size(), lines[line].active != null);
       end
+    end
+    if (inject_queue.size() > 0) begin
+      ok = 0;
+      $display("home model: %0d injected message sets never sent", inject_queue.size());
     end
     if (snoops_out.size() > 0 || due_list.size() > 0 || reverse_batch.size() > 0 || reverse_release.size() > 0
         || cpu_incoming.size() > 0 || credit_grant_due.size() > 0) begin

@@ -126,3 +126,10 @@ class home_message;
   home_line    target;
   home_grant   grant;
 endclass
+
+// Messages that leave together in one cycle, any of them null
+class home_inject_set;
+  home_message snoop;
+  home_message response;
+  home_message data;
+endclass
