@@ -212,13 +212,94 @@ Cover points to collect
 * all write or all read trackers in use, full B and R burst tables,
 * a reset in each tracker state.
 
+Periphery at the top level
+--------------------------
+
+These tests drive the address map, maintenance operations, device order,
+barriers, timeouts, the link, the error unit and the registers through the
+ports of ``iocb_top``. Each runs at the small and mid builds unless the
+table says otherwise. The reference model keeps the expected count of every
+error type, so every test that ends with a count check compares all ten
+ERR_COUNT words and INT_STATUS with it.
+
+The reference model and the environment also check, in every top-level
+test:
+
+* device accesses reach the home one at a time in order of acceptance, AW
+  first in a shared cycle, with the request mask of the line,
+* a device write carries its bytes under its mask and zero elsewhere, and its
+  B follows its COMPLETION,
+* no ownership request or write-back leaves past a barrier with an older
+  write still open, and a barrier's B follows every older commit,
+* CLEAN and INVALIDATE return zero data with the RRESP of their COMPLETION,
+  and a timed-out read returns SLVERR with zero data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What is checked
+   * - top_periph_error_count
+     - several PROTOCOL errors in one cycle, two in a row on one idle
+       tracker, AW and AR local errors in one cycle, and grant errors on
+       writes that are released and granted again many times. Every error
+       must be counted. Runs at small, mid and full.
+   * - top_periph_store_forward
+     - a read with more lines than read trackers, then 2,500 (mid 3,000)
+       writes that complete locally, then the destination AW on the read's
+       ID with its W held until the read completes. Nothing may hang.
+   * - top_periph_maintenance
+     - CLEAN and INVALIDATE behind writes of their stream, with IDO, WRAP,
+       narrow and unaligned bursts, completion errors and CPU steals. Each
+       request must come after every older write of its stream has been
+       written back (within 4 cycles, because the channels are not ordered),
+       and a CPU read afterwards must see the current line.
+   * - top_periph_maintenance_device
+     - CLEAN and INVALIDATE into a device region complete with SLVERR and
+       reach no fabric channel (small only).
+   * - top_periph_device
+     - device reads and writes of the same IDs as coherent traffic, with
+       completion and read errors.
+   * - top_periph_regions
+     - four phases of region and CTRL default type settings, overlapping
+       regions and a region with base above limit. Every request carries the
+       attributes of its region type.
+   * - top_periph_barriers
+     - random barriers among token writes of eight IDs with CPU observers,
+       then six barriers behind a write whose line a CPU holds. Only that
+       write may ask for ownership until it commits.
+   * - top_periph_timeouts
+     - a write held for five tick periods logs once, raises ``irq`` and
+       commits in order under an observer. A held read returns SLVERR, its
+       late data is dropped, and its tracker serves later reads. TIMEOUT 0
+       stops the ticks, and only bits 15:0 are kept.
+   * - top_periph_registers
+     - reset value and access of every register in
+       ``dv/tests/cases/iocb_registers.txt``, and PSLVERR with zero data
+       outside the map. Runs at small, mid and full.
+   * - top_periph_error_log
+     - each of the ten error types alone, with ERR_INFO, ERR_ADDR, ERR_TAG,
+       the count, INT_STATUS, ``irq`` under INT_MASK and the clears. The log
+       keeps the first of two errors.
+   * - top_periph_link
+     - no message or credit before link up, STATUS, the initial credits, a
+       fall of the link acknowledge logged as PROTOCOL, and three resets in
+       mid-traffic after which the home holds no line for the bridge.
+   * - top_periph_reset
+     - resets in mid-traffic with device accesses, barriers and CPU steals,
+       then AW, AR and APB in the first cycle after each. Runs at small, mid
+       and full.
+
 Not covered yet
 ---------------
 
 * Far atomics are not built, so S2 and every atomic case wait for them.
-* No top-level test uses a device region, CLEAN or INVALIDATE, a read
-  timeout, a write timeout or a link drop.
-* No test reads the error log, the counters, INT_STATUS or ``irq``.
+* The home model has no CPU cache that holds a copy after a read, so
+  INVALIDATE removing CPU copies is seen only as the INVALIDATE request and
+  the home's sharer list, not as a CPU copy that goes away.
+* The window of the clear of INT_STATUS or of the log, where a new error
+  wins, has no directed test.
 * The read tracker and the reorder unit have no testbench of their own, and
   replay on the bridge's own commit (R7) has no test.
 * The mutant table holds 16 of its 30 rows, drawn for the ordering table, the

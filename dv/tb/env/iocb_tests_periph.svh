@@ -333,7 +333,7 @@ class iocb_test_periph_store_forward extends iocb_periph_test;
   endfunction
 
   virtual task run();
-    int            local_bursts = 1300;
+    int            local_bursts = 2500;
     int            lines = env.read_trackers + 8;
     bit [41:0]     source = window(0) >> 6;
     bit [41:0]     destination = window(1) >> 6;
@@ -849,6 +849,8 @@ endclass
 // tracker serves later reads. TIMEOUT takes the values of its field.
 class iocb_test_periph_timeouts extends iocb_periph_test;
   localparam int TICK = 256;
+  bit observed;
+  bit committed;
 
   function new(iocb_env env);
     super.new(env);
@@ -872,8 +874,6 @@ class iocb_test_periph_timeouts extends iocb_periph_test;
     bit [41:0]    read_line = window(1) >> 6;
     ordered_write list[$];
     bit           slverr;
-    bit           observed;
-    bit           committed;
 
     env.wait_link();
     write_register(IOCB_REG_TIMEOUT, 1, slverr);
