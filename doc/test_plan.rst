@@ -290,6 +290,12 @@ test:
      - resets in mid-traffic with device accesses, barriers and CPU steals,
        then AW, AR and APB in the first cycle after each. Runs at small, mid
        and full.
+   * - top_error_registers
+     - clean traffic through a programmed coherent region leaves every count,
+       INT_STATUS and the log at zero. Then one unmapped write, further
+       unmapped and refused bursts, one poisoned read line and one grant
+       error, each checked in ERR_COUNT, INT_STATUS and the log, with the
+       clears between them (small only).
 
 Not covered yet
 ---------------
