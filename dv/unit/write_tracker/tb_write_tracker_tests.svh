@@ -234,7 +234,9 @@ task automatic test_reserved_bypass();
   credits_frozen = 1;
   for (int number = 0; number < 3; number++) pending_lines.push_back(make_line(0, LINE_POOL + number, 0));
   run_cycles(60);
-  if (commits_seen != 3) fail("normal writes did not commit");
+  // A normal commit sends its write-back, so without an unreserved data
+  // credit the three writes stay granted.
+  if (commits_seen != 0) fail("normal writes committed without an unreserved data credit");
   other = lines_total;
   pending_lines.push_back(make_line(1, LINE_POOL + 50, 0));
   while (index_of_name(other) < 0 || !acked[index_of_name(other)]) step();
