@@ -17,6 +17,7 @@ package iocb_tb_pkg;
   `include "env/iocb_tests_extra.svh"
   `include "env/iocb_tests_periph.svh"
   `include "env/iocb_tests_mutants.svh"
+  `include "env/iocb_tests_litmus.svh"
   `include "env/iocb_test_select.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

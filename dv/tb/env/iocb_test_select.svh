@@ -33,6 +33,10 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "periph_link": begin iocb_test_periph_link test = new(env); return test; end
     "periph_reset": begin iocb_test_periph_reset test = new(env); return test; end
     "error_registers": begin iocb_test_error_registers test = new(env); return test; end
+    "litmus": begin iocb_test_litmus test = new(env); return test; end
+    "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
+    "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
+    "order_held_snoops": begin iocb_test_order_held_snoops test = new(env); return test; end
     default: return null;
   endcase
 endfunction
