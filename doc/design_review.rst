@@ -203,7 +203,7 @@ Plan review
        returned only once the data credit its write-back used has come back.
      - wt_reserved_bypass_small, top_snoop_next_write_small (the home
        model checks the snoop credit rule and the answer bound),
-       top_case_s6_small and _mid (known issue)
+       top_case_s6_small and _mid
 
 Protocol model findings
 -----------------------
@@ -283,7 +283,7 @@ model notes. Rows P2 to P12 were found by removing one rule at a time.
      - high
      - A held snoop's credit returns only after its write-back's data credit
        is back (S6).
-     - pipeline model; top_case_p10_small (known issue)
+     - pipeline model; top_case_p10_small
    * - P11
      - The continuation path goes ahead of held writes, and a held write
        waits past the bound.

@@ -404,7 +404,7 @@ class iocb_test_read_timeout extends iocb_directed_test;
     env.home.hold_reads(line);
     late = line_burst(0, 2, line, 2);
     behind = line_burst(0, 2, line + 8, 1);
-    env.model.read_timeout[late.serial][line] = 1;
+    env.model.read_timeout_burst[late.serial][line] = 1;
     env.send(late);
     env.send(behind);
     wait_event(HOME_LOG_RREQ, line, 1, "the read request");
