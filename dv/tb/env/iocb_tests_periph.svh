@@ -207,12 +207,13 @@ class iocb_test_periph_error_count extends iocb_periph_test;
   // writes behind it are granted with an error and cannot commit, so CPU
   // reads of their lines release them and every new grant carries the
   // error again. Each line has its own reader, so that grant errors reach
-  // the write tracker faster than it reports them.
+  // the write tracker faster than it reports them. The readers start from
+  // the last follower, whose first grant came last.
   task readers(bit [41:0] lines[$]);
     cpu_operation operations[$];
     foreach (lines[n]) operations.push_back(null);
     while (!readers_done) begin
-      foreach (lines[n])
+      for (int n = lines.size() - 1; n >= 0; n--)
         if (operations[n] == null || operations[n].done)
           operations[n] = env.home.cpu_submit(CPU_READ, n % 2, lines[n], '0);
       @(posedge env.axi_vif.clk);
