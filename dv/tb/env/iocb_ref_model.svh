@@ -16,7 +16,6 @@ class iocb_write_record;
   bit [511:0] data;
   bit         poison;                   // line is poisoned after this write
   bit         aw_poison;
-  bit         device;
   bit         sent;                     // device write handed to the home
 endclass
 
@@ -288,6 +287,7 @@ class iocb_ref_model;
     record = device_txn[int'(txn)];
     device_txn.delete(int'(txn));
     record.committed = 1;
+    record.commit_cycle = cycle;
     commits++;
     foreach (uncommitted[n]) begin
       if (uncommitted[n] == record) begin
