@@ -229,6 +229,7 @@ class iocb_test_periph_error_count extends iocb_periph_test;
     bit [41:0]    error_lines[$];
     int           streams = 1;
     int           behind = env.write_trackers - 1;
+    int           requests = env.home.write_requests;
 
     for (int stream = 0; stream < streams; stream++) begin
       bit [41:0] base = window(stream) >> 6;
@@ -261,9 +262,10 @@ class iocb_test_periph_error_count extends iocb_periph_test;
     end
     // Every follower is granted within a few cycles of the others, and the
     // releases start while those reports are still queued.
-    while (env.home.write_requests < behind + 1) @(posedge env.axi_vif.clk);
+    while (env.home.write_requests < requests + behind + 1) @(posedge env.axi_vif.clk);
     env.wait_cycles(20);
     foreach (follower_holds[n]) release_line(follower_holds[n]);
+    readers_done = 0;
     fork
       readers(followers);
     join_none
@@ -291,10 +293,55 @@ class iocb_test_periph_error_count extends iocb_periph_test;
     env.wait_cycles(50);
   endtask
 
+  // TIMEOUTS AHEAD OF GRANT ERRORS
+  // Most write trackers time out at one tick, so the write tracker has a
+  // long queue of reports while three writes behind a held head are granted
+  // with an error, released and granted again.
+  task timeouts_and_regrants();
+    cpu_operation holds[$];
+    bit [41:0]    followers[$];
+    bit [41:0]    head = (window(8) >> 6) + 42'd40;
+    int           waiting = env.write_trackers - 4;
+    bit           slverr;
+
+    write_register(IOCB_REG_TIMEOUT, 1, slverr);
+    for (int n = 1; n < waiting; n++) begin
+      cpu_operation hold;
+      hold_line(n % 2, (window(9) >> 6) + 42'(n), hold);
+      holds.push_back(hold);
+    end
+    begin
+      cpu_operation hold;
+      hold_line(0, head, hold);
+      holds.push_back(hold);
+    end
+    for (int n = 1; n < waiting; n++) env.send(line_burst(1, 1 + n % (ids() - 1), (window(9) >> 6) + 42'(n), 1));
+    env.send(line_burst(1, 0, head, 1));
+    for (int n = 1; n <= 3; n++) begin
+      followers.push_back(head + 42'(n));
+      env.inject_grant_error(head + 42'(n), 2'(n));
+      env.send(line_burst(1, 0, head + 42'(n), 1));
+    end
+    readers_done = 0;
+    fork
+      readers(followers);
+    join_none
+    env.wait_cycles(4 * 256 + 100);
+    readers_done = 1;
+    env.wait_cycles(50);
+    foreach (holds[n]) release_line(holds[n]);
+    env.wait_quiet();
+    env.model.expected_errors[IOCB_ERR_WRITE_TIMEOUT] += waiting;
+    write_register(IOCB_REG_TIMEOUT, 64, slverr);
+  endtask
+
   virtual task run();
     env.wait_link();
     env.set_region(0, unmapped_base, unmapped_base + 48'h0fff, IOCB_RTYPE_UNMAPPED);
     env.wait_cycles(20);
+
+    timeouts_and_regrants();
+    check_error_counts("after write timeouts ahead of repeated grant errors");
 
     for (int round = 0; round < 2; round++) protocol_round();
     check_error_counts("after protocol errors");
