@@ -325,10 +325,12 @@ test:
    * - Test
      - What is checked
    * - top_periph_error_count
-     - several PROTOCOL errors in one cycle, two in a row on one idle
-       tracker, AW and AR local errors in one cycle, and grant errors on
-       writes that are released and granted again many times. Every error
-       must be counted. Runs at small, mid and full.
+     - write timeouts on most write trackers at one tick while three writes
+       behind a held head are granted with an error again and again, several
+       PROTOCOL errors in one cycle, two in a row on one idle tracker, AW and
+       AR local errors in one cycle, and grant errors on every write tracker
+       released and granted again many times. Every error must be counted.
+       Runs at small, mid and full.
    * - top_periph_store_forward
      - a read with more lines than read trackers, then 2,500 (mid 3,000)
        writes that complete locally, then the destination AW on the read's
@@ -384,6 +386,9 @@ Not covered yet
   the home's sharer list, not as a CPU copy that goes away.
 * The window of the clear of INT_STATUS or of the log, where a new error
   wins, has no directed test.
+* The specification does not say whether the error code of READ_DATA that a
+  replay replaces is counted, so no test counts READ errors on replayed
+  reads.
 * The read tracker and the reorder unit have no testbench of their own, and
   replay on the bridge's own commit (R7) has no test.
 * The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
