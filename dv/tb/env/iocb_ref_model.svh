@@ -16,7 +16,6 @@ class iocb_write_record;
   bit [511:0] data;
   bit         poison;                   // line is poisoned after this write
   bit         aw_poison;
-  bit         device;
   bit         sent;                     // device write handed to the home
 endclass
 
