@@ -32,7 +32,6 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "periph_error_log": begin iocb_test_periph_error_log test = new(env); return test; end
     "periph_link": begin iocb_test_periph_link test = new(env); return test; end
     "periph_reset": begin iocb_test_periph_reset test = new(env); return test; end
-    "error_registers": begin iocb_test_error_registers test = new(env); return test; end
     "litmus": begin iocb_test_litmus test = new(env); return test; end
     "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
     "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
@@ -51,6 +50,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "case_s3": begin iocb_test_case_s3 test = new(env); return test; end
     "case_s5": begin iocb_test_case_s5 test = new(env); return test; end
     "case_s6": begin iocb_test_case_held_snoops test = new(env, 9); return test; end
+    "error_registers": begin iocb_test_error_registers test = new(env); return test; end
     default: return null;
   endcase
 endfunction
