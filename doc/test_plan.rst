@@ -392,7 +392,8 @@ Not covered yet
   wins, has no directed test.
 * The read tracker and the reorder unit have no testbench of their own, and
   replay on the bridge's own commit (R7) has no test.
-* The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
-  write tracker, the snoop engine and the common blocks. M04 and M12 are
-  proved equivalent and M07 is waived.
+* The mutant table holds its 30 rows. M04 and M12 are proved equivalent, and
+  M07 and M17 are waived. M30 did not build and was replaced by M31. The M04
+  proof was run before the ordering table changed its stamp aging and has not
+  been run again since.
 * Coverage collection, the formal proofs and ``make synth`` are not set up.
