@@ -50,6 +50,7 @@ class iocb_ref_model;
   bit [1:0]   grant_error[bit [41:0]];
   bit [1:0]   read_error[bit [41:0]];
   bit         read_poison[bit [41:0]];
+  bit         read_timeout_burst[int][bit [41:0]];  // burst serial and line of a read that must time out
   bit [1:0]   completion_error[bit [41:0]];
   bit         read_timeout[bit [41:0]];  // reads of the line time out
 

@@ -37,6 +37,20 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
     "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
     "order_held_snoops": begin iocb_test_order_held_snoops test = new(env); return test; end
+    "read_replay": begin iocb_test_read_replay test = new(env); return test; end
+    "read_resend": begin iocb_test_read_resend test = new(env); return test; end
+    "read_timeout": begin iocb_test_read_timeout test = new(env); return test; end
+    "read_poison_ctrl": begin iocb_test_read_poison_ctrl test = new(env); return test; end
+    "read_order": begin iocb_test_read_order test = new(env); return test; end
+    "case_r1": begin iocb_test_case_r1 test = new(env); return test; end
+    "case_r7": begin iocb_test_case_r7 test = new(env, 0); return test; end
+    "case_p1": begin iocb_test_case_p1 test = new(env); return test; end
+    "case_p6": begin iocb_test_case_r7 test = new(env, 1); return test; end
+    "case_p10": begin iocb_test_case_held_snoops test = new(env, 7); return test; end
+    "case_p12": begin iocb_test_case_p12 test = new(env); return test; end
+    "case_s3": begin iocb_test_case_s3 test = new(env); return test; end
+    "case_s5": begin iocb_test_case_s5 test = new(env); return test; end
+    "case_s6": begin iocb_test_case_held_snoops test = new(env, 9); return test; end
     default: return null;
   endcase
 endfunction

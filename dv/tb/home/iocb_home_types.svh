@@ -45,6 +45,27 @@ typedef struct packed {
   bit [63:0] token;
 } ordered_write;
 
+// Fabric messages as the home sees them, for directed tests
+typedef enum int {
+  HOME_LOG_RREQ,                        // read lane request from the bridge
+  HOME_LOG_WREQ,                        // write lane request from the bridge
+  HOME_LOG_DAT_IN,                      // data message from the bridge
+  HOME_LOG_RSP_IN,                      // response from the bridge
+  HOME_LOG_SNP_OUT,                     // snoop to the bridge
+  HOME_LOG_RSP_OUT,                     // response to the bridge
+  HOME_LOG_DAT_OUT                      // data message to the bridge
+} home_log_e;
+
+class home_event;
+  int        cycle;
+  home_log_e kind;
+  bit [3:0]  opcode;
+  bit [8:0]  txn;
+  bit [41:0] line;
+  bit        allow_retry;
+  bit [511:0] data;
+endclass
+
 class home_request;
   bit         is_data;                  // outbound data message rather than a request
   bit         write_lane;
