@@ -391,6 +391,48 @@ only after the B handshake, in the R order of that ID at the AW's acceptance.
 The old value is placed in the lanes of the S bytes at the address. The AXI
 master must accept B without waiting for R.
 
+The ATOMIC message carries the whole line (``m_fab_dat_addr``, the home of
+the line from ``HOME_TABLE``, ``m_fab_dat_comp`` 0). The operand bytes sit in
+their own lanes of the line and every other byte is zero. The mask covers S
+bytes for add and swap and 2S bytes for compare-and-swap, the compare value
+in the lower half. No-snoop and the non-coherent region type do not change
+the message.
+
+B carries OKAY or the AXI response of the ATOMIC_RESULT error code. The R
+beat carries the same RRESP, and poison on ATOMIC_RESULT sets RUSER[0] (or
+gives SLVERR when ``CTRL.POISON_SLVERR`` is set) while B stays OKAY. With an
+error code, the R data carries no meaning. Bytes of the R beat outside the S
+bytes at the address carry no meaning either.
+
+Atomics are not retried. The ATOMIC message goes on the outbound data
+channel, whose credit is its reservation, so the home must take it and answer
+it exactly once with ATOMIC_RESULT (see H11).
+
+The bridge holds no ownership for an atomic and keeps no copy of its line. A
+snoop of the line is decided as if the atomic were absent, so with no granted
+write of the line it misses and is answered SNOOP_INVALID. An outstanding
+atomic never delays a snoop. While an atomic is outstanding, no write of its
+line is granted to the bridge, because older writes of the line have been
+written back ahead of it on the data channel and younger ones do not ask for
+ownership before it has committed.
+
+Atomics of different lines and streams are outstanding together, each with
+its own two trackers, up to the tracker counts.
+
+An atomic takes its write tracker and its read tracker in one allocation.
+While a read burst has some of its lines allocated and others still waiting
+for a read tracker, no atomic is allocated, even if a read tracker is free.
+The burst's remaining lines then take the read trackers that free up, and the
+atomic waits until the burst has its last line.
+
+An atomic whose AW is poisoned is sent with ``m_fab_dat_poison`` set and is
+logged as POISON_OUT, with B OKAY.
+
+An atomic that fails the form above or is in a device region gets B SLVERR
+and one R beat SLVERR with zero data, RUSER 0 and RLAST. One in an unmapped
+region gets DECERR on both. Both are logged once, as for any refused or
+unmapped burst, and keep the R-after-B rule and the R order of the ID.
+
 Address map
 -----------
 
@@ -674,6 +716,18 @@ bridge still waiting, carries out every data message it received before the
 drop (write-backs, device writes, atomics), and starts its credit counts
 again from zero.
 
+H11. On ATOMIC it performs the operation at the line's home as one
+indivisible step against every other agent. It snoops CPU caches holding the
+line as it would for a write (including the NONCOHERENT case, which the
+message does not carry), answers with exactly one ATOMIC_RESULT carrying the
+transaction ID and home of the message, and places the old value in the lanes
+of the S bytes at the operand offset (the lower half of the mask for
+compare-and-swap). An answer with an error code means that memory was not
+changed. A poisoned line is operated on and its old value is answered with
+poison. When ``m_fab_dat_poison`` is set, the line is poisoned after the
+operation, whether or not compare-and-swap wrote it. It may snoop the bridge
+for the line, and the bridge then answers by the rules of `Snoops`_.
+
 Snoops
 ------
 
@@ -819,6 +873,8 @@ error
 Clean error        The line's beats mapped.                  READ
 Atomic error       B and the R beat mapped.                  READ
 Atomic poison      R beat as for read data poison, B OKAY.   POISON_IN
+Atomic timeout     B SLVERR, R beat SLVERR with zero data    READ_TIMEOUT
+                   and RUSER 0.
 Write timeout      Nothing. The write keeps waiting.         WRITE_TIMEOUT
 Read timeout       The line's beats SLVERR with zero data    READ_TIMEOUT
                    and RUSER 0.
@@ -854,13 +910,24 @@ tracker times out at the third tick after it started waiting, so between 2 and
 3 tick periods later. An answer in the cycle of that tick wins and there is no
 timeout.
 
-* A write tracker (ownership, device write or atomic) that times out is
+* A write tracker (ownership or device write) that times out is
   logged once per wait and keeps waiting. Nothing younger in its stream
   passes it, because dropping it could let a later write be seen first.
 * A read tracker (read, device read, CLEAN or INVALIDATE) that times out
   completes its line with SLVERR in its place. It keeps its tracker, finishes
   its fabric transaction (including a retry and resend), and discards the
   late answer.
+* An atomic waits from the cycle its ATOMIC message is sent. At its timeout
+  it is logged once as READ_TIMEOUT with its line address and completes as
+  if ATOMIC_RESULT had arrived with SLVERR. It returns B SLVERR and an R
+  beat SLVERR with zero data and RUSER 0, and it counts as committed from
+  then on. Its read tracker is kept until the late ATOMIC_RESULT arrives,
+  which is discarded without a log entry.
+
+An atomic counts as committed at its timeout although the home may still
+perform it. A home that answers an atomic only after ``TIMEOUT`` could then
+perform it after a younger write to the same line, so ``TIMEOUT`` must be
+set above the homes' worst atomic latency.
 
 Protocol errors
 ~~~~~~~~~~~~~~~
@@ -869,10 +936,11 @@ The bridge logs PROTOCOL and drops the message, returning its credit, for:
 
 * an inbound opcode not defined for its channel,
 * a response or data message whose transaction ID has the read bit set for a
-  write answer (GRANT, GRANT_DATA) or clear for READ_DATA, or names a tracker
-  index at or above the build's tracker count,
+  write answer (GRANT, GRANT_DATA) or clear for READ_DATA or ATOMIC_RESULT,
+  or names a tracker index at or above the build's tracker count,
 * a response or data message whose transaction ID names a tracker that is
-  not waiting for that message (for example GRANT to an OWN_DATA request),
+  not waiting for that message (for example GRANT to an OWN_DATA request,
+  READ_DATA to an atomic or ATOMIC_RESULT to a read),
 * a RETRY of a request sent with ``allow_retry`` low,
 * the response of a transaction that gets a data message in the same cycle
   (the data message is taken),
@@ -1093,6 +1161,14 @@ A mark and a read's ordering    The read is still watched in that cycle, so
 point in one cycle              it is marked.
 A mark and a read's data in     The read is marked and replays.
 one cycle
+A snoop and an atomic of one    The snoop misses unless a write of the line
+line                            is granted. The atomic is not delayed and
+                                holds nothing to give back.
+An atomic and a read burst      The atomic is allocated only once the burst
+waiting for read trackers       has every line allocated.
+An atomic and a write or read   A younger write or read waits until the
+of its line                     atomic has committed. An older write is
+                                written back before the atomic is sent.
 A retry and a credit grant      Matched oldest first per home and class. A
                                 credit grant ahead of its retry is counted
                                 and used by the next retry.
