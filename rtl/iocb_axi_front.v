@@ -4,6 +4,7 @@ module iocb_axi_front #(
     parameter DATA_WIDTH = 512,
     parameter ID_WIDTH = 8,
     parameter WRITE_TRACKERS = 128,
+    parameter READ_TRACKERS = 256,
     parameter B_BURSTS = 128,
     parameter R_BURSTS = 256
 ) (
@@ -67,6 +68,7 @@ module iocb_axi_front #(
     m_wline_stamp,
     m_wline_bidx,
     m_wline_index,
+    m_wline_rbidx,
     m_rline_valid,
     m_rline_ready,
     m_rline_id,
@@ -85,6 +87,7 @@ module iocb_axi_front #(
     m_bburst_id,
     m_bburst_lines,
     m_bburst_resp,
+    m_bburst_atomic,
     m_bburst_index,
     m_rburst_valid,
     m_rburst_ready,
@@ -107,6 +110,11 @@ module iocb_axi_front #(
     s_b_ready,
     s_b_id,
     s_b_resp,
+    s_b_atomic,
+    s_b_local,
+    s_b_rt,
+    m_bsent_valid,
+    m_bsent_index,
     s_r_valid,
     s_r_ready,
     s_r_id,
@@ -125,6 +133,7 @@ module iocb_axi_front #(
 
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
   localparam R_INDEX_WIDTH = $clog2(R_BURSTS);
   localparam STRB_WIDTH = DATA_WIDTH / 8;
@@ -190,6 +199,7 @@ module iocb_axi_front #(
   output wire [IOCB_STAMP_WIDTH-1:0] m_wline_stamp;
   output wire [B_INDEX_WIDTH-1:0] m_wline_bidx;
   input wire [WT_INDEX_WIDTH-1:0] m_wline_index;
+  output wire [R_INDEX_WIDTH-1:0] m_wline_rbidx;
   output wire m_rline_valid;
   input wire m_rline_ready;
   output wire [ID_WIDTH-1:0] m_rline_id;
@@ -208,6 +218,7 @@ module iocb_axi_front #(
   output wire [ID_WIDTH-1:0] m_bburst_id;
   output wire [LINE_COUNT_WIDTH-1:0] m_bburst_lines;
   output wire [IOCB_AXI_RESP_WIDTH-1:0] m_bburst_resp;
+  output wire m_bburst_atomic;
   input wire [B_INDEX_WIDTH-1:0] m_bburst_index;
   output wire m_rburst_valid;
   input wire m_rburst_ready;
@@ -230,6 +241,13 @@ module iocb_axi_front #(
   output wire s_b_ready;
   input wire [ID_WIDTH-1:0] s_b_id;
   input wire [IOCB_AXI_RESP_WIDTH-1:0] s_b_resp;
+  input wire s_b_atomic;
+  input wire s_b_local;
+  input wire [RT_INDEX_WIDTH-1:0] s_b_rt;
+
+  // B HANDSHAKE OF A TRACKED ATOMIC
+  output wire m_bsent_valid;
+  output wire [RT_INDEX_WIDTH-1:0] m_bsent_index;
   input wire s_r_valid;
   output wire s_r_ready;
   input wire [ID_WIDTH-1:0] s_r_id;
@@ -245,7 +263,7 @@ module iocb_axi_front #(
 
   localparam PENDING = 4;  // bursts each channel reports to the other
   localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH;
-  localparam B_SKID_WIDTH = ID_WIDTH + IOCB_AXI_RESP_WIDTH;
+  localparam B_SKID_WIDTH = ID_WIDTH + IOCB_AXI_RESP_WIDTH + 2 + RT_INDEX_WIDTH;
   localparam R_SKID_WIDTH = ID_WIDTH + DATA_WIDTH + IOCB_AXI_RESP_WIDTH + 1 + IOCB_RUSER_WIDTH;
 
   // AxLOCK, AxCACHE, AxPROT and AxQOS are accepted and ignored.
@@ -310,10 +328,35 @@ module iocb_axi_front #(
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_line_size;
   wire [IOCB_LINE_OFFSET-1:0] aw_line_wrap;
   wire [BEAT_COUNT_WIDTH-1:0] aw_line_beats;
-  wire [IOCB_PAGE_OFFSET-1:0] aw_addr_unused;
+  wire [IOCB_PAGE_OFFSET-1:0] aw_burst_addr;
   wire [IOCB_AXI_LEN_WIDTH-1:0] aw_burst_len;
-  wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_size_unused;
-  wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_unused;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_burst_size;
+  wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_type;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_line_span;
+  wire aw_partial_unused;
+  wire aw_rrecord_valid;
+  wire aw_rrecord_ready;
+  wire [LINE_COUNT_WIDTH-1:0] aw_rrecord_lines;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] aw_rrecord_resp;
+  wire ar_partial;
+  wire atomic_waiting;
+  wire ar_atomic_waiting_unused;
+  wire local_bsent;
+  wire ar_burst_valid;
+  wire ar_burst_ready;
+  wire [ID_WIDTH-1:0] ar_burst_id;
+  wire [IOCB_PAGE_OFFSET-1:0] ar_burst_addr;
+  wire [IOCB_AXI_LEN_WIDTH-1:0] ar_burst_len;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] ar_burst_size;
+  wire [IOCB_AXI_BURST_WIDTH-1:0] ar_burst_type;
+  wire [LINE_COUNT_WIDTH-1:0] ar_burst_lines;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] ar_burst_resp;
+  wire [R_INDEX_WIDTH-1:0] ar_rbidx_unused;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] ar_span_unused;
+  wire ar_rrecord_unused;
+  wire ar_atomic_unused;
+  wire [LINE_COUNT_WIDTH-1:0] ar_rrecord_lines_unused;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] ar_rrecord_resp_unused;
   wire route_ready;
   wire aw_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] aw_err_type;
@@ -326,6 +369,7 @@ module iocb_axi_front #(
       .DATA_WIDTH(DATA_WIDTH),
       .ID_WIDTH(ID_WIDTH),
       .INDEX_WIDTH(B_INDEX_WIDTH),
+      .R_INDEX_WIDTH(R_INDEX_WIDTH),
       .WRITE(1)
   ) u_aw_split (
       .clk(clk),
@@ -366,15 +410,28 @@ module iocb_axi_front #(
       .m_line_size(aw_line_size),
       .m_line_wrap(aw_line_wrap),
       .m_line_beats(aw_line_beats),
+      .m_line_rbidx(m_wline_rbidx),
+      .m_line_span(aw_line_span),
+      .read_partial(ar_partial),
+      .partial(aw_partial_unused),
+      .hold_first(1'b0),
+      .atomic_waiting(atomic_waiting),
+      .m_rrecord_valid(aw_rrecord_valid),
+      .m_rrecord_ready(aw_rrecord_ready),
+      .m_rrecord_lines(aw_rrecord_lines),
+      .m_rrecord_resp(aw_rrecord_resp),
+      .m_rrecord_index(m_rburst_index),
+      .local_bsent(local_bsent),
       .m_burst_valid(m_bburst_valid),
       .m_burst_ready(m_bburst_ready),
       .m_burst_id(m_bburst_id),
-      .m_burst_addr(aw_addr_unused),
+      .m_burst_addr(aw_burst_addr),
       .m_burst_len(aw_burst_len),
-      .m_burst_size(aw_size_unused),
-      .m_burst_burst(aw_burst_unused),
+      .m_burst_size(aw_burst_size),
+      .m_burst_burst(aw_burst_type),
       .m_burst_lines(m_bburst_lines),
       .m_burst_resp(m_bburst_resp),
+      .m_burst_atomic(m_bburst_atomic),
       .m_burst_index(m_bburst_index),
       .drop_ready(route_ready),
       .err_valid(aw_err_valid),
@@ -404,6 +461,7 @@ module iocb_axi_front #(
       .DATA_WIDTH(DATA_WIDTH),
       .ID_WIDTH(ID_WIDTH),
       .INDEX_WIDTH(R_INDEX_WIDTH),
+      .R_INDEX_WIDTH(R_INDEX_WIDTH),
       .WRITE(0)
   ) u_ar_split (
       .clk(clk),
@@ -444,15 +502,28 @@ module iocb_axi_front #(
       .m_line_size(ar_size_unused),
       .m_line_wrap(ar_wrap_unused),
       .m_line_beats(ar_beats_unused),
-      .m_burst_valid(m_rburst_valid),
-      .m_burst_ready(m_rburst_ready),
-      .m_burst_id(m_rburst_id),
-      .m_burst_addr(m_rburst_addr),
-      .m_burst_len(m_rburst_len),
-      .m_burst_size(m_rburst_size),
-      .m_burst_burst(m_rburst_burst),
-      .m_burst_lines(m_rburst_lines),
-      .m_burst_resp(m_rburst_resp),
+      .m_line_rbidx(ar_rbidx_unused),
+      .m_line_span(ar_span_unused),
+      .read_partial(1'b0),
+      .partial(ar_partial),
+      .hold_first(atomic_waiting),
+      .atomic_waiting(ar_atomic_waiting_unused),
+      .m_rrecord_valid(ar_rrecord_unused),
+      .m_rrecord_ready(1'b0),
+      .m_rrecord_lines(ar_rrecord_lines_unused),
+      .m_rrecord_resp(ar_rrecord_resp_unused),
+      .m_rrecord_index(m_rburst_index),
+      .local_bsent(1'b0),
+      .m_burst_valid(ar_burst_valid),
+      .m_burst_ready(ar_burst_ready),
+      .m_burst_id(ar_burst_id),
+      .m_burst_addr(ar_burst_addr),
+      .m_burst_len(ar_burst_len),
+      .m_burst_size(ar_burst_size),
+      .m_burst_burst(ar_burst_type),
+      .m_burst_lines(ar_burst_lines),
+      .m_burst_resp(ar_burst_resp),
+      .m_burst_atomic(ar_atomic_unused),
       .m_burst_index(m_rburst_index),
       .drop_ready(1'b1),
       .err_valid(ar_err_valid),
@@ -462,6 +533,20 @@ module iocb_axi_front #(
       .err_id(ar_err_id),
       .err_tag(ar_err_tag)
   );
+
+  // R RECORDS
+  // The R record of an atomic goes first. Records of one ID never meet here,
+  // because each channel waits at its head for the older bursts of the ID.
+  assign aw_rrecord_ready = m_rburst_ready;
+  assign ar_burst_ready = m_rburst_ready && !aw_rrecord_valid;
+  assign m_rburst_valid = aw_rrecord_valid || ar_burst_valid;
+  assign m_rburst_id = aw_rrecord_valid ? m_bburst_id : ar_burst_id;
+  assign m_rburst_addr = aw_rrecord_valid ? aw_burst_addr : ar_burst_addr;
+  assign m_rburst_len = aw_rrecord_valid ? aw_burst_len : ar_burst_len;
+  assign m_rburst_size = aw_rrecord_valid ? aw_burst_size : ar_burst_size;
+  assign m_rburst_burst = aw_rrecord_valid ? aw_burst_type : ar_burst_type;
+  assign m_rburst_lines = aw_rrecord_valid ? aw_rrecord_lines : ar_burst_lines;
+  assign m_rburst_resp = aw_rrecord_valid ? aw_rrecord_resp : ar_burst_resp;
 
   // LOCAL ERROR EVENTS
   assign ar_err_taken = ar_err_valid && !aw_err_valid;
@@ -500,6 +585,8 @@ module iocb_axi_front #(
       .s_route_size(aw_line_size),
       .s_route_wrap(aw_line_wrap),
       .s_route_beats(wline_fire ? aw_line_beats : aw_burst_len),
+      .s_route_atomic(wline_fire && m_wline_opcode != IOCB_AXOP_NORMAL && !aw_line_drop),
+      .s_route_span(aw_line_span),
       .m_obuf_write_valid(m_obuf_write_valid),
       .m_obuf_write_index(m_obuf_write_index),
       .m_obuf_write_data(m_obuf_write_data),
@@ -510,6 +597,11 @@ module iocb_axi_front #(
   );
 
   // B AND R SKID BUFFERS
+  wire b_atomic;
+  wire b_local;
+  wire [RT_INDEX_WIDTH-1:0] b_rt;
+  wire b_fire;
+
   iocb_skid_buffer #(
       .WIDTH(B_SKID_WIDTH)
   ) u_b_skid (
@@ -517,11 +609,17 @@ module iocb_axi_front #(
       .rst_n(rst_n),
       .s_valid(s_b_valid),
       .s_ready(s_b_ready),
-      .s_data({s_b_id, s_b_resp}),
+      .s_data({s_b_id, s_b_resp, s_b_atomic, s_b_local, s_b_rt}),
       .m_valid(b_out_valid),
       .m_ready(s_axi_bready && rst_n),
-      .m_data({s_axi_bid, s_axi_bresp})
+      .m_data({s_axi_bid, s_axi_bresp, b_atomic, b_local, b_rt})
   );
+
+  // The R beat of an atomic may leave only after its B handshake.
+  assign b_fire = s_axi_bvalid && s_axi_bready;
+  assign m_bsent_valid = b_fire && b_atomic && !b_local;
+  assign m_bsent_index = b_rt;
+  assign local_bsent = b_fire && b_atomic && b_local;
 
   iocb_skid_buffer #(
       .WIDTH(R_SKID_WIDTH)

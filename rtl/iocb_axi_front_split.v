@@ -4,6 +4,7 @@ module iocb_axi_front_split #(
     parameter DATA_WIDTH = 512,
     parameter ID_WIDTH = 8,
     parameter INDEX_WIDTH = 7,
+    parameter R_INDEX_WIDTH = 8,
     parameter WRITE = 1
 ) (
     clk,
@@ -44,6 +45,18 @@ module iocb_axi_front_split #(
     m_line_size,
     m_line_wrap,
     m_line_beats,
+    m_line_rbidx,
+    m_line_span,
+    read_partial,
+    partial,
+    hold_first,
+    atomic_waiting,
+    m_rrecord_valid,
+    m_rrecord_ready,
+    m_rrecord_lines,
+    m_rrecord_resp,
+    m_rrecord_index,
+    local_bsent,
     m_burst_valid,
     m_burst_ready,
     m_burst_id,
@@ -53,6 +66,7 @@ module iocb_axi_front_split #(
     m_burst_burst,
     m_burst_lines,
     m_burst_resp,
+    m_burst_atomic,
     m_burst_index,
     drop_ready,
     err_valid,
@@ -132,6 +146,20 @@ module iocb_axi_front_split #(
   output wire [IOCB_AXI_SIZE_WIDTH-1:0] m_line_size;
   output wire [IOCB_LINE_OFFSET-1:0] m_line_wrap;  // offset bits that step between beats
   output wire [BEAT_COUNT_WIDTH-1:0] m_line_beats;  // beats in the line minus one
+  output wire [R_INDEX_WIDTH-1:0] m_line_rbidx;  // R record of an atomic
+  output wire [IOCB_AXI_SIZE_WIDTH-1:0] m_line_span;  // operand bytes of an atomic, as a size
+
+  // ATOMICS
+  input wire read_partial;  // the read channel is inside a burst
+  output wire partial;
+  input wire hold_first;  // keep the next burst's first line back
+  output wire atomic_waiting;
+  output wire m_rrecord_valid;
+  input wire m_rrecord_ready;
+  output wire [LINE_COUNT_WIDTH-1:0] m_rrecord_lines;
+  output wire [IOCB_AXI_RESP_WIDTH-1:0] m_rrecord_resp;
+  input wire [R_INDEX_WIDTH-1:0] m_rrecord_index;
+  input wire local_bsent;  // B handshake of a locally completed atomic
 
   // BURST RECORDS
   output wire m_burst_valid;
@@ -143,6 +171,7 @@ module iocb_axi_front_split #(
   output wire [IOCB_AXI_BURST_WIDTH-1:0] m_burst_burst;
   output wire [LINE_COUNT_WIDTH-1:0] m_burst_lines;
   output wire [IOCB_AXI_RESP_WIDTH-1:0] m_burst_resp;
+  output wire m_burst_atomic;
   input wire [INDEX_WIDTH-1:0] m_burst_index;
   input wire drop_ready;
 
@@ -296,6 +325,27 @@ module iocb_axi_front_split #(
   assign wrap_in_line = wrap_lines == {WRAP_LINE_WIDTH{1'b0}};
   assign is_barrier = (WRITE != 0) && head_opcode == IOCB_AXOP_BARRIER;
 
+  // ATOMIC FORM
+  wire is_atomic;
+  wire is_cas;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] head_span;
+  wire [IOCB_LINE_OFFSET-1:0] span_mask;
+  wire atomic_size_bad;
+  wire atomic_bad;
+  wire atomic_device;
+
+  assign is_atomic = (WRITE != 0) && (head_opcode == IOCB_AXOP_ATOMIC_ADD ||
+      head_opcode == IOCB_AXOP_ATOMIC_SWAP || head_opcode == IOCB_AXOP_ATOMIC_CAS);
+  assign is_cas = head_opcode == IOCB_AXOP_ATOMIC_CAS;
+  assign head_span = head_size + {{(IOCB_AXI_SIZE_WIDTH - 1) {1'b0}}, is_cas};
+  assign span_mask = ~(LINE_LAST_BYTE << head_span);
+  assign atomic_size_bad = is_cas ? (head_size < 3'd2 || head_size > 3'd4) :
+      (head_size < 3'd2 || head_size > 3'd3);
+  assign atomic_bad = is_atomic && (head_len != {IOCB_AXI_LEN_WIDTH{1'b0}} || !is_incr ||
+      atomic_size_bad || head_span > BUS_SIZE_CODE ||
+      (head_offset & span_mask) != {IOCB_LINE_OFFSET{1'b0}});
+  assign atomic_device = is_atomic && map_type == IOCB_RTYPE_DEVICE;
+
   // LOCAL ERROR CHECKS
   wire opcode_bad;
   wire wrap_len_bad;
@@ -305,9 +355,8 @@ module iocb_axi_front_split #(
 
   generate
     if (WRITE != 0) begin : g_write_opcodes
-      // Far atomics have no write-back or result path yet, so they complete
-      // locally as unsupported opcodes instead of leaving as plain writes.
-      assign opcode_bad = head_opcode != IOCB_AXOP_NORMAL && head_opcode != IOCB_AXOP_BARRIER;
+      assign opcode_bad = head_opcode != IOCB_AXOP_NORMAL && head_opcode != IOCB_AXOP_BARRIER &&
+          !is_atomic;
     end else begin : g_read_opcodes
       assign opcode_bad = head_opcode != IOCB_AXOP_NORMAL &&
           head_opcode != IOCB_AXOP_CLEAN && head_opcode != IOCB_AXOP_INVALIDATE;
@@ -318,7 +367,8 @@ module iocb_axi_front_split #(
       head_len != WRAP_LEN_8 && head_len != WRAP_LEN_16;
   assign shape_bad = opcode_bad || head_size > BUS_SIZE_CODE || (!is_incr && !is_wrap) ||
       (is_wrap && wrap_len_bad) ||
-      (is_incr && page_overflow != {(SPAN_WIDTH - IOCB_PAGE_OFFSET) {1'b0}});
+      (is_incr && page_overflow != {(SPAN_WIDTH - IOCB_PAGE_OFFSET) {1'b0}}) || atomic_bad ||
+      atomic_device;
   assign unmapped = !is_barrier && map_type == IOCB_RTYPE_UNMAPPED;
   assign local_error = shape_bad || unmapped;
 
@@ -382,8 +432,10 @@ module iocb_axi_front_split #(
     end
   endgenerate
 
-  // A read waits at the head for older writes of its ID to finish splitting.
-  assign order_block = (WRITE == 0) && |(older_than_head & same_id_as_head);
+  // A read waits at the head for older writes of its ID to finish splitting,
+  // and an atomic for older reads of its ID, so that R records of one ID
+  // reach the reorder unit in order of acceptance.
+  assign order_block = ((WRITE == 0) || is_atomic) && |(older_than_head & same_id_as_head);
   assign head_device_wait = map_type == IOCB_RTYPE_DEVICE && !is_barrier && !local_error &&
       |older_than_head;
 
@@ -402,6 +454,8 @@ module iocb_axi_front_split #(
   reg [IOCB_LINE_OFFSET-1:0] beat_wrap_reg;
   reg [IOCB_RTYPE_WIDTH-1:0] rtype_reg;
   reg [IOCB_AXI_RESP_WIDTH-1:0] resp_reg;
+  reg atomic_reg;
+  reg [IOCB_AXI_SIZE_WIDTH-1:0] span_reg;
   reg device_wait_reg;
   reg device_wait_next;
   reg err_valid_reg;
@@ -430,6 +484,17 @@ module iocb_axi_front_split #(
   reg record_valid_next;
   reg [INDEX_WIDTH-1:0] index_reg;
 
+  // R RECORD OF AN ATOMIC
+  // A locally completed atomic holds its R record until its B handshake,
+  // which keeps its R beat behind the B without any state in the reorder unit.
+  reg rrecord_valid_reg;
+  reg rrecord_valid_next;
+  reg rrecord_wait_reg;
+  reg rrecord_wait_next;
+  reg [R_INDEX_WIDTH-1:0] rindex_reg;
+  reg partial_reg;
+  wire rrecord_fire;
+
   wire line_fire;
   wire record_fire;
   wire line_free;
@@ -443,7 +508,8 @@ module iocb_axi_front_split #(
   assign line_free = !line_valid_reg || line_fire;
   assign burst_done = lines_left_reg == {LINE_COUNT_WIDTH{1'b0}};
   assign load = head_valid && !order_block && line_free && burst_done &&
-      (!record_valid_reg || record_fire) && (!err_valid_reg || err_taken);
+      (!record_valid_reg || record_fire) && (!rrecord_valid_reg || rrecord_fire) &&
+      (!err_valid_reg || err_taken);
   assign advance = !burst_done && line_free;
   assign head_pop = load;
   assign last_of_burst = lines_left_reg == {{(LINE_COUNT_WIDTH - 1) {1'b0}}, 1'b1};
@@ -463,6 +529,16 @@ module iocb_axi_front_split #(
     device_wait_next = device_wait_reg;
     err_valid_next = err_valid_reg;
     record_valid_next = record_valid_reg;
+    rrecord_valid_next = rrecord_valid_reg;
+    rrecord_wait_next = rrecord_wait_reg;
+
+    if (rrecord_fire) begin
+      rrecord_valid_next = 1'b0;
+    end
+
+    if (local_bsent) begin
+      rrecord_wait_next = 1'b0;
+    end
 
     if (line_fire) begin
       line_valid_next = 1'b0;
@@ -493,6 +569,8 @@ module iocb_axi_front_split #(
       device_wait_next = head_device_wait;
       err_valid_next = local_error;
       record_valid_next = 1'b1;
+      rrecord_valid_next = is_atomic;
+      rrecord_wait_next = is_atomic && local_error;
     end else if (advance) begin
       line_valid_next = 1'b1;
       line_next = next_line_reg;
@@ -514,7 +592,17 @@ module iocb_axi_front_split #(
       device_wait_reg <= 1'b0;
       err_valid_reg <= 1'b0;
       record_valid_reg <= 1'b0;
+      rrecord_valid_reg <= 1'b0;
+      rrecord_wait_reg <= 1'b0;
+      partial_reg <= 1'b0;
     end else begin
+      rrecord_valid_reg <= rrecord_valid_next;
+      rrecord_wait_reg <= rrecord_wait_next;
+      if (load) begin
+        partial_reg <= 1'b0;
+      end else if (line_fire) begin
+        partial_reg <= !burst_done;
+      end
       line_valid_reg <= line_valid_next;
       lines_left_reg <= lines_left_next;
       device_wait_reg <= device_wait_next;
@@ -535,6 +623,10 @@ module iocb_axi_front_split #(
       index_reg <= m_burst_index;
     end
 
+    if (rrecord_fire) begin
+      rindex_reg <= m_rrecord_index;
+    end
+
     if (load) begin
       id_reg <= head_id;
       addr_reg <= head_addr;
@@ -544,6 +636,8 @@ module iocb_axi_front_split #(
       user_reg <= head_user;
       stamp_reg <= head_stamp;
       barrier_reg <= is_barrier;
+      atomic_reg <= is_atomic;
+      span_reg <= head_span;
       lines_after_reg <= head_lines_after;
       last_high_reg <= head_last_high;
       line_step_reg <= head_line_step;
@@ -558,7 +652,7 @@ module iocb_axi_front_split #(
   wire active_busy;
 
   assign page = addr_reg[ADDR_WIDTH-1:IOCB_PAGE_OFFSET];
-  assign active_busy = line_valid_reg || !burst_done;
+  assign active_busy = line_valid_reg || !burst_done || record_valid_reg || rrecord_valid_reg;
   assign pending_valid = {s_fire, slot1_valid_reg, slot0_valid_reg, active_busy};
   assign pending_id = {s_id, slot1_reg[QUEUE_WIDTH-1-:ID_WIDTH],
                        slot0_reg[QUEUE_WIDTH-1-:ID_WIDTH], id_reg};
@@ -566,8 +660,13 @@ module iocb_axi_front_split #(
                           slot0_reg[IOCB_STAMP_WIDTH-1:0], stamp_reg};
 
   // OUTPUTS
+  // A read burst does not start while an atomic waits for a read tracker, so
+  // that a stream of reads cannot keep the atomic out for good. The line of
+  // an atomic leaves a cycle after its R record, because the reorder unit
+  // links a line only to a burst already in its table.
   assign m_line_valid = line_valid_reg && !device_wait_reg &&
-      (!record_valid_reg || m_burst_ready) && drop_ready;
+      (!record_valid_reg || m_burst_ready) && drop_ready && !(hold_first && !partial_reg) &&
+      (!atomic_reg || (!rrecord_valid_reg && !read_partial));
   assign line_fire = m_line_valid && m_line_ready;
   assign m_line_id = id_reg;
   assign m_line_tag = user_reg[IOCB_AXUSER_TAG_LSB+:IOCB_TAG_WIDTH];
@@ -586,6 +685,16 @@ module iocb_axi_front_split #(
   assign m_line_size = size_reg;
   assign m_line_wrap = beat_wrap_reg;
   assign m_line_beats = beats_reg;
+  assign m_line_rbidx = rindex_reg;
+  assign m_line_span = span_reg;
+  assign partial = partial_reg;
+  assign atomic_waiting = line_valid_reg && atomic_reg && !device_wait_reg;
+
+  assign m_rrecord_valid = rrecord_valid_reg && !rrecord_wait_reg;
+  assign rrecord_fire = m_rrecord_valid && m_rrecord_ready;
+  assign m_rrecord_lines = (resp_reg == IOCB_RESP_OKAY) ? {{(LINE_COUNT_WIDTH - 1) {1'b0}}, 1'b1} :
+      {LINE_COUNT_WIDTH{1'b0}};
+  assign m_rrecord_resp = resp_reg;
 
   assign m_burst_valid = record_valid_reg && (resp_reg == IOCB_RESP_OKAY || drop_ready);
   assign record_fire = m_burst_valid && m_burst_ready;
@@ -597,6 +706,7 @@ module iocb_axi_front_split #(
   assign m_burst_lines = (resp_reg == IOCB_RESP_OKAY) ? lines_after_reg + 1'b1 :
       {LINE_COUNT_WIDTH{1'b0}};
   assign m_burst_resp = resp_reg;
+  assign m_burst_atomic = atomic_reg;
 
   assign err_valid = err_valid_reg;
   assign err_type = (resp_reg == IOCB_RESP_DECERR) ? IOCB_ERR_UNMAPPED : IOCB_ERR_UNSUPPORTED;

@@ -19,6 +19,8 @@ module iocb_axi_front_wdata #(
     s_route_size,
     s_route_wrap,
     s_route_beats,
+    s_route_atomic,
+    s_route_span,
     m_obuf_write_valid,
     m_obuf_write_index,
     m_obuf_write_data,
@@ -37,7 +39,7 @@ module iocb_axi_front_wdata #(
   localparam LANE_WIDTH = (BEATS_PER_LINE > 1) ? $clog2(BEATS_PER_LINE) : 1;
   localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH;
   localparam ROUTE_WIDTH = 1 + WT_INDEX_WIDTH + IOCB_LINE_OFFSET + IOCB_AXI_SIZE_WIDTH +
-      IOCB_LINE_OFFSET + BEAT_COUNT_WIDTH;
+      IOCB_LINE_OFFSET + BEAT_COUNT_WIDTH + 1 + IOCB_AXI_SIZE_WIDTH;
 
   localparam [IOCB_LINE_OFFSET-1:0] LINE_LAST_BYTE = {IOCB_LINE_OFFSET{1'b1}};
 
@@ -60,6 +62,8 @@ module iocb_axi_front_wdata #(
   input wire [IOCB_AXI_SIZE_WIDTH-1:0] s_route_size;
   input wire [IOCB_LINE_OFFSET-1:0] s_route_wrap;
   input wire [BEAT_COUNT_WIDTH-1:0] s_route_beats;
+  input wire s_route_atomic;  // operand bytes replace the strobes
+  input wire [IOCB_AXI_SIZE_WIDTH-1:0] s_route_span;
 
   // OWNERSHIP BUFFER FILL
   output wire m_obuf_write_valid;
@@ -99,6 +103,8 @@ module iocb_axi_front_wdata #(
   wire [IOCB_AXI_SIZE_WIDTH-1:0] route_size;
   wire [IOCB_LINE_OFFSET-1:0] route_wrap;
   wire [BEAT_COUNT_WIDTH-1:0] route_beats;
+  wire route_atomic;
+  wire [IOCB_AXI_SIZE_WIDTH-1:0] route_span;
   wire [$clog2(ROUTE_DEPTH + 1)-1:0] route_count_unused;
 
   iocb_fifo #(
@@ -110,11 +116,27 @@ module iocb_axi_front_wdata #(
       .s_valid(s_route_valid),
       .s_ready(s_route_ready),
       .s_data({
-        s_route_drop, s_route_index, s_route_offset, s_route_size, s_route_wrap, s_route_beats
+        s_route_drop,
+        s_route_index,
+        s_route_offset,
+        s_route_size,
+        s_route_wrap,
+        s_route_beats,
+        s_route_atomic,
+        s_route_span
       }),
       .m_valid(route_valid),
       .m_ready(route_pop),
-      .m_data({route_drop, route_index, route_offset, route_size, route_wrap, route_beats}),
+      .m_data({
+        route_drop,
+        route_index,
+        route_offset,
+        route_size,
+        route_wrap,
+        route_beats,
+        route_atomic,
+        route_span
+      }),
       .count(route_count_unused)
   );
 
@@ -158,7 +180,17 @@ module iocb_axi_front_wdata #(
     end
   endgenerate
 
-  assign beat_bytes = {{(IOCB_LINE_BYTES - STRB_WIDTH) {1'b0}}, beat_strb} << (lane * STRB_WIDTH);
+  // OPERAND BYTES
+  // WSTRB is ignored for an atomic. Its single beat is written over the
+  // operand bytes, which the home finds from the mask.
+  wire [IOCB_LINE_BYTES-1:0] span_bytes;
+  wire [IOCB_LINE_BYTES-1:0] operand_bytes;
+  wire [STRB_WIDTH-1:0] strb;
+
+  assign span_bytes = ~({IOCB_LINE_BYTES{1'b1}} << ({{(IOCB_LINE_OFFSET - 1) {1'b0}}, 1'b1} << route_span));
+  assign operand_bytes = span_bytes << route_offset;
+  assign strb = route_atomic ? operand_bytes[lane*STRB_WIDTH+:STRB_WIDTH] : beat_strb;
+  assign beat_bytes = {{(IOCB_LINE_BYTES - STRB_WIDTH) {1'b0}}, strb} << (lane * STRB_WIDTH);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -199,7 +231,7 @@ module iocb_axi_front_wdata #(
     if (beat_fire) begin
       write_index_reg <= route_index;
       write_data_reg <= beat_data;
-      write_strb_reg <= beat_strb;
+      write_strb_reg <= strb;
       write_lane_reg <= lane;
       done_mask_reg <= byte_mask | beat_bytes;
     end

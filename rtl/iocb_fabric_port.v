@@ -83,6 +83,8 @@ module iocb_fabric_port #(
     s_wb_poison,
     s_wb_comp,
     s_wb_reserved,
+    s_wb_atomic,
+    s_wb_rt_index,
     s_ack_valid,
     s_ack_ready,
     s_ack_index,
@@ -223,6 +225,8 @@ module iocb_fabric_port #(
   input wire s_wb_poison;
   input wire s_wb_comp;
   input wire s_wb_reserved;
+  input wire [IOCB_OPCODE_WIDTH-1:0] s_wb_atomic;
+  input wire [RT_INDEX_WIDTH-1:0] s_wb_rt_index;  // transaction of an atomic
   input wire s_ack_valid;
   output wire s_ack_ready;
   input wire [WT_INDEX_WIDTH-1:0] s_ack_index;
@@ -412,6 +416,10 @@ module iocb_fabric_port #(
   reg [IOCB_LINE_WIDTH-1:0] dat_data_reg;
   reg dat_poison_reg;
   reg dat_comp_reg;
+  reg [IOCB_OPCODE_WIDTH-1:0] dat_atomic_reg;
+  wire wb_atomic;
+
+  assign wb_atomic = |s_wb_atomic;
 
   // Only write-backs that hold a parked snoop may use the reserve.
   assign s_wb_ready = link_active & (s_wb_reserved ? dat_available : dat_unreserved_available);
@@ -421,13 +429,15 @@ module iocb_fabric_port #(
   always @(posedge clk) begin
     if (dat_send) begin
       dat_opcode_reg <= s_wb_opcode;
-      dat_txn_reg <= {{WRITE_PAD_WIDTH{1'b0}}, s_wb_index};
+      dat_txn_reg <= wb_atomic ? ({{TXN_PAD_WIDTH{1'b0}}, s_wb_rt_index} | READ_TXN_FLAG) :
+          {{WRITE_PAD_WIDTH{1'b0}}, s_wb_index};
       dat_home_reg <= s_wb_home;
       dat_addr_reg <= s_wb_line;
       dat_mask_reg <= s_wb_mask;
       dat_data_reg <= s_wb_data;
       dat_poison_reg <= s_wb_poison;
       dat_comp_reg <= s_wb_comp;
+      dat_atomic_reg <= s_wb_atomic;
     end
   end
 
@@ -501,8 +511,7 @@ module iocb_fabric_port #(
   assign m_fab_dat_data = dat_data_reg;
   assign m_fab_dat_poison = dat_poison_reg;
   assign m_fab_dat_comp = dat_comp_reg;
-  // The write-back interface carries no atomic opcode to this port.
-  assign m_fab_dat_atomic = {IOCB_OPCODE_WIDTH{1'b0}};
+  assign m_fab_dat_atomic = dat_atomic_reg;
 
   assign m_fab_rsp_valid = rsp_valid_reg && rst_n;
   assign m_fab_rsp_opcode = rsp_opcode_reg;
@@ -528,6 +537,8 @@ module iocb_fabric_port #(
       .wb_opcode(s_wb_opcode),
       .wb_index(s_wb_index),
       .wb_comp(s_wb_comp),
+      .wb_atomic(wb_atomic),
+      .wb_rt_index(s_wb_rt_index),
       .rreq_send(rreq_send),
       .rreq_opcode(s_rreq_opcode),
       .rreq_index(s_rreq_index),

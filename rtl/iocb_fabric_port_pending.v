@@ -13,6 +13,8 @@ module iocb_fabric_port_pending #(
     wb_opcode,
     wb_index,
     wb_comp,
+    wb_atomic,
+    wb_rt_index,
     rreq_send,
     rreq_opcode,
     rreq_index,
@@ -43,6 +45,7 @@ module iocb_fabric_port_pending #(
   localparam [WAIT_WIDTH-1:0] WAIT_GRANT = 2'd1;  // write side
   localparam [WAIT_WIDTH-1:0] WAIT_GRANT_DATA = 2'd2;  // write side
   localparam [WAIT_WIDTH-1:0] WAIT_READ_DATA = 2'd1;  // read side
+  localparam [WAIT_WIDTH-1:0] WAIT_ATOMIC_RESULT = 2'd2;  // read side
   localparam [WAIT_WIDTH-1:0] WAIT_COMPLETION = 2'd3;
 
   input wire clk;
@@ -55,6 +58,8 @@ module iocb_fabric_port_pending #(
   input wire [IOCB_FAB_OPCODE_WIDTH-1:0] wb_opcode;
   input wire [WT_INDEX_WIDTH-1:0] wb_index;
   input wire wb_comp;
+  input wire wb_atomic;
+  input wire [RT_INDEX_WIDTH-1:0] wb_rt_index;
   input wire rreq_send;
   input wire [IOCB_FAB_OPCODE_WIDTH-1:0] rreq_opcode;
   input wire [RT_INDEX_WIDTH-1:0] rreq_index;
@@ -145,8 +150,9 @@ module iocb_fabric_port_pending #(
     | (rsp_is_retry & rsp_retry_allowed & (rsp_read_wait != WAIT_NONE)));
   assign dat_write_ok = dat_write_known & (dat_opcode == IOCB_DAT_GRANT_DATA)
                       & (dat_write_wait == WAIT_GRANT_DATA);
-  assign dat_read_ok = dat_read_known & (dat_opcode == IOCB_DAT_READ_DATA)
-                     & (dat_read_wait == WAIT_READ_DATA);
+  assign dat_read_ok = dat_read_known & (
+      ((dat_opcode == IOCB_DAT_READ_DATA) & (dat_read_wait == WAIT_READ_DATA))
+    | ((dat_opcode == IOCB_DAT_ATOMIC_RESULT) & (dat_read_wait == WAIT_ATOMIC_RESULT)));
 
   // Two answers to one transaction in a cycle: the data message wins and
   // the response is the unexpected one.
@@ -196,6 +202,10 @@ module iocb_fabric_port_pending #(
       if (rreq_send) begin
         read_wait_reg[rreq_index]  <= rreq_wait;
         read_retry_reg[rreq_index] <= rreq_allow_retry;
+      end
+      if (wb_send && wb_atomic) begin
+        read_wait_reg[wb_rt_index]  <= WAIT_ATOMIC_RESULT;
+        read_retry_reg[wb_rt_index] <= 1'b0;
       end
     end
   end

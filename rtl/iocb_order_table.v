@@ -22,6 +22,7 @@ module iocb_order_table #(
     s_wline_line,
     s_wline_stamp,
     s_wline_bidx,
+    s_wline_rbidx,
     s_wline_index,
     s_rline_valid,
     s_rline_ready,
@@ -46,6 +47,7 @@ module iocb_order_table #(
     wt_alloc_nosnoop,
     wt_alloc_poison,
     wt_alloc_bidx,
+    wt_alloc_rt_index,
     bar_alloc_valid,
     bar_alloc_bidx,
     bar_bdone_valid,
@@ -60,6 +62,7 @@ module iocb_order_table #(
     rt_alloc_relaxed,
     rt_alloc_mask,
     rt_alloc_rbidx,
+    rt_alloc_wt_index,
     wt_line_flat,
     wt_busy,
     wt_retire_valid,
@@ -100,6 +103,7 @@ module iocb_order_table #(
   input wire [LINE_ADDR_WIDTH-1:0] s_wline_line;
   input wire [IOCB_STAMP_WIDTH-1:0] s_wline_stamp;
   input wire [B_INDEX_WIDTH-1:0] s_wline_bidx;
+  input wire [R_INDEX_WIDTH-1:0] s_wline_rbidx;  // atomics only
   output wire [WT_INDEX_WIDTH-1:0] s_wline_index;
   input wire s_rline_valid;
   output wire s_rline_ready;
@@ -124,6 +128,7 @@ module iocb_order_table #(
   output wire wt_alloc_nosnoop;
   output wire wt_alloc_poison;
   output wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
+  output wire [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
   output wire bar_alloc_valid;
   output wire [B_INDEX_WIDTH-1:0] bar_alloc_bidx;
   input wire bar_bdone_valid;
@@ -138,6 +143,7 @@ module iocb_order_table #(
   output wire rt_alloc_relaxed;
   output wire [IOCB_LINE_BYTES-1:0] rt_alloc_mask;
   output wire [R_INDEX_WIDTH-1:0] rt_alloc_rbidx;
+  output wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;
   input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
   input wire [WRITE_TRACKERS-1:0] wt_busy;
   input wire wt_retire_valid;
@@ -215,6 +221,8 @@ module iocb_order_table #(
   // TRANSFER
   wire write_is_barrier;
   wire write_is_device;
+  wire write_is_atomic;
+  wire atomic_alloc;
   wire read_is_device;
   wire read_take;
   wire write_take;
@@ -226,6 +234,8 @@ module iocb_order_table #(
 
   assign write_is_barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
   assign write_is_device = s_wline_rtype == IOCB_RTYPE_DEVICE;
+  assign write_is_atomic = s_wline_opcode == IOCB_AXOP_ATOMIC_ADD ||
+      s_wline_opcode == IOCB_AXOP_ATOMIC_SWAP || s_wline_opcode == IOCB_AXOP_ATOMIC_CAS;
   assign read_is_device = s_rline_rtype == IOCB_RTYPE_DEVICE;
   assign read_take = s_rline_valid && rt_free_valid;
   assign barrier_in_link = link_write_valid_reg && link_write_barrier_reg;
@@ -243,11 +253,16 @@ module iocb_order_table #(
 
   // A write is also held in the cycle its barrier leaves, because the
   // maintenance unit does not block a write allocated with the barrier.
+  // An atomic takes its read tracker in the transfer cycle, so it waits while
+  // a read in the link stage holds the read free list. The front end keeps it
+  // away from the middle of a read burst.
   assign s_wline_ready = write_is_barrier ? !barrier_waiting :
-      (wt_free_valid && !barrier_in_link && !device_hold);
+      (wt_free_valid && !barrier_in_link && !device_hold &&
+       (!write_is_atomic || (rt_free_valid && !read_link_valid_reg)));
   assign s_rline_ready = rt_free_valid;
   assign write_take = s_wline_valid && s_wline_ready;
   assign write_alloc = write_take && !write_is_barrier;
+  assign atomic_alloc = write_take && write_is_atomic;
   assign s_wline_index = wt_free_index;
 
   // WRITE ALLOCATION
@@ -259,6 +274,7 @@ module iocb_order_table #(
   assign wt_alloc_nosnoop = s_wline_nosnoop;
   assign wt_alloc_poison = s_wline_poison;
   assign wt_alloc_bidx = s_wline_bidx;
+  assign wt_alloc_rt_index = rt_free_index;
 
   // COMPARE BYPASSES
   // The write in the link stage is not in the table yet, so the new line is
@@ -479,15 +495,17 @@ module iocb_order_table #(
   assign read_link_leave = read_link_valid_reg && rt_free_valid;
 
   // READ ALLOCATION
-  assign rt_alloc_valid = read_link_leave;
+  // An atomic and a read never allocate in one cycle.
+  assign rt_alloc_valid = read_link_leave || atomic_alloc;
   assign rt_alloc_index = rt_free_index;
-  assign rt_alloc_line = read_link_line_reg;
-  assign rt_alloc_opcode = read_link_opcode_reg;
-  assign rt_alloc_rtype = read_link_rtype_reg;
-  assign rt_alloc_nosnoop = read_link_nosnoop_reg;
-  assign rt_alloc_relaxed = read_link_relaxed_reg;
-  assign rt_alloc_mask = read_link_mask_reg;
-  assign rt_alloc_rbidx = read_link_rbidx_reg;
+  assign rt_alloc_line = atomic_alloc ? s_wline_line : read_link_line_reg;
+  assign rt_alloc_opcode = atomic_alloc ? s_wline_opcode : read_link_opcode_reg;
+  assign rt_alloc_rtype = atomic_alloc ? s_wline_rtype : read_link_rtype_reg;
+  assign rt_alloc_nosnoop = atomic_alloc ? s_wline_nosnoop : read_link_nosnoop_reg;
+  assign rt_alloc_relaxed = atomic_alloc || read_link_relaxed_reg;
+  assign rt_alloc_mask = atomic_alloc ? {IOCB_LINE_BYTES{1'b0}} : read_link_mask_reg;
+  assign rt_alloc_rbidx = atomic_alloc ? s_wline_rbidx : read_link_rbidx_reg;
+  assign rt_alloc_wt_index = wt_free_index;
 
   // BARRIER
   assign bar_alloc_valid = barrier_in_link && !barrier_waiting;
@@ -686,17 +704,17 @@ module iocb_order_table #(
           .rst_n(rst_n),
           .free_valid(rt_free_valid),
           .free_index(rt_free_index),
-          .alloc_valid(read_link_leave),
-          .alloc_id(read_link_id_reg),
-          .alloc_tag(read_link_tag_reg),
-          .alloc_relaxed(read_link_relaxed_reg),
-          .alloc_ido(read_link_ido_reg),
-          .alloc_wait_valid(stepped_wait_valid),
+          .alloc_valid(rt_alloc_valid),
+          .alloc_id(atomic_alloc ? s_wline_id : read_link_id_reg),
+          .alloc_tag(atomic_alloc ? s_wline_tag : read_link_tag_reg),
+          .alloc_relaxed(rt_alloc_relaxed),
+          .alloc_ido(!atomic_alloc && read_link_ido_reg),
+          .alloc_wait_valid(!atomic_alloc && stepped_wait_valid),
           .alloc_wait_index(stepped_wait_index),
-          .alloc_line_valid(stepped_line_valid),
+          .alloc_line_valid(!atomic_alloc && stepped_line_valid),
           .alloc_line_index(stepped_line_index),
-          .alloc_may_issue(alloc_may_issue),
-          .alloc_order_point(alloc_order_point),
+          .alloc_may_issue(atomic_alloc || alloc_may_issue),
+          .alloc_order_point(atomic_alloc || alloc_order_point),
           .unlink_valid(wt_retire_valid),
           .unlink_index(wt_retire_index),
           .unlink_pred_valid(unlink_pred_valid),

@@ -17,11 +17,21 @@ module iocb_read_tracker #(
     rt_alloc_nosnoop,
     rt_alloc_relaxed,
     rt_alloc_mask,
+    rt_alloc_wt_index,
     rt_may_issue,
     rt_order_point,
     snp_mark,
     wt_commit_valid,
     wt_commit_line,
+    atomic_sent_valid,
+    atomic_sent_index,
+    atomic_sent_line,
+    atomic_bsent_valid,
+    atomic_bsent_index,
+    m_atomic_done_valid,
+    m_atomic_done_ready,
+    m_atomic_done_index,
+    m_atomic_done_resp,
     dev_go_valid,
     dev_go_write,
     dev_go_index,
@@ -85,11 +95,23 @@ module iocb_read_tracker #(
   input wire rt_alloc_nosnoop;
   input wire rt_alloc_relaxed;
   input wire [IOCB_LINE_BYTES-1:0] rt_alloc_mask;
+  input wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;  // write tracker of an atomic
   input wire [READ_TRACKERS-1:0] rt_may_issue;
   input wire [READ_TRACKERS-1:0] rt_order_point;
   input wire [READ_TRACKERS-1:0] snp_mark;
   input wire wt_commit_valid;
   input wire [LINE_ADDR_WIDTH-1:0] wt_commit_line;
+
+  // ATOMICS
+  input wire atomic_sent_valid;
+  input wire [RT_INDEX_WIDTH-1:0] atomic_sent_index;
+  input wire [LINE_ADDR_WIDTH-1:0] atomic_sent_line;
+  input wire atomic_bsent_valid;
+  input wire [RT_INDEX_WIDTH-1:0] atomic_bsent_index;
+  output wire m_atomic_done_valid;
+  input wire m_atomic_done_ready;
+  output wire [WT_INDEX_WIDTH-1:0] m_atomic_done_index;
+  output wire [IOCB_AXI_RESP_WIDTH-1:0] m_atomic_done_resp;
   input wire dev_go_valid;
   input wire dev_go_write;
   input wire [DEV_INDEX_WIDTH-1:0] dev_go_index;
@@ -166,6 +188,9 @@ module iocb_read_tracker #(
   wire [READ_TRACKERS-1:0] report_poison;
   wire [READ_TRACKERS-1:0] report_timeout;
   wire [READ_TRACKERS-1:0] pick_grant;
+  wire [READ_TRACKERS-1:0] atomic_done;
+  wire [READ_TRACKERS-1:0] atomic_done_taken;
+  wire [READ_TRACKERS-1:0] atomic_mark;
 
   // ALLOCATION
   wire [IOCB_HOME_WIDTH-1:0] alloc_fold;
@@ -235,6 +260,21 @@ module iocb_read_tracker #(
     end
   end
 
+  // Watched reads of an atomic's line are marked when its ATOMIC message
+  // leaves, one cycle later, as for a commit.
+  reg atomic_sent_valid_reg;
+  reg [LINE_ADDR_WIDTH-1:0] atomic_sent_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      atomic_sent_valid_reg <= 1'b0;
+      atomic_sent_line_reg  <= {LINE_ADDR_WIDTH{1'b0}};
+    end else begin
+      atomic_sent_valid_reg <= atomic_sent_valid;
+      atomic_sent_line_reg  <= atomic_sent_line;
+    end
+  end
+
   // REQUEST REGISTER CONTROL
   reg rreq_valid_reg;
   reg [RT_INDEX_WIDTH-1:0] rreq_index_reg;
@@ -279,7 +319,7 @@ module iocb_read_tracker #(
           .device_go(device_turn & (dev_go_index[RT_INDEX_WIDTH-1:0] == TRACKER_INDEX)),
           .send_valid(pick_load & pick_grant[tracker]),
           .sent_valid(rreq_sent & (rreq_index_reg == TRACKER_INDEX)),
-          .mark(snp_mark[tracker]),
+          .mark(snp_mark[tracker] | atomic_mark[tracker]),
           .commit_valid(commit_valid_reg),
           .commit_line(commit_line_reg),
           .rsp_valid(s_rrsp_valid & (s_rrsp_index == TRACKER_INDEX)),
@@ -291,6 +331,9 @@ module iocb_read_tracker #(
           .regrant_valid(s_rregrant_valid & (s_rregrant_index == TRACKER_INDEX)),
           .release_valid(rt_release_valid & (rt_release_index == TRACKER_INDEX)),
           .timeout_tick(timeout_tick),
+          .atomic_sent(atomic_sent_valid & (atomic_sent_index == TRACKER_INDEX)),
+          .atomic_bsent(atomic_bsent_valid & (atomic_bsent_index == TRACKER_INDEX)),
+          .atomic_done_taken(atomic_done_taken[tracker]),
           .report_read(report_read[tracker]),
           .report_poison(report_poison[tracker]),
           .report_timeout(report_timeout[tracker]),
@@ -310,8 +353,12 @@ module iocb_read_tracker #(
           .finish(finish[tracker]),
           .err_read(err_read[tracker]),
           .err_poison(err_poison[tracker]),
-          .err_timeout(err_timeout[tracker])
+          .err_timeout(err_timeout[tracker]),
+          .atomic_done(atomic_done[tracker])
       );
+
+      assign atomic_mark[tracker] = atomic_sent_valid_reg &
+          (rt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] == atomic_sent_line_reg);
     end
   endgenerate
 
@@ -547,6 +594,61 @@ module iocb_read_tracker #(
       end
     end
   end
+
+  // ATOMIC RESULTS
+  // One result or timeout per cycle goes to the write tracker, which retires
+  // the atomic through its retire port.
+  reg [WT_INDEX_WIDTH-1:0] partner_reg[0:READ_TRACKERS-1];
+  reg done_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] done_index_reg;
+  reg [IOCB_AXI_RESP_WIDTH-1:0] done_resp_reg;
+  wire [READ_TRACKERS-1:0] done_grant;
+  wire done_any;
+  wire done_load;
+  wire [RT_INDEX_WIDTH-1:0] done_pick;
+
+  always @(posedge clk) begin
+    if (rt_alloc_valid) begin
+      partner_reg[rt_alloc_index] <= rt_alloc_wt_index;
+    end
+  end
+
+  iocb_priority_picker #(
+      .N(READ_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_done_picker (
+      .request(atomic_done),
+      .grant  (done_grant),
+      .valid  (done_any)
+  );
+
+  iocb_onehot_encoder #(
+      .N(READ_TRACKERS)
+  ) u_done_encoder (
+      .onehot(done_grant),
+      .index (done_pick)
+  );
+
+  assign done_load = done_any & (~done_valid_reg | m_atomic_done_ready);
+  assign atomic_done_taken = done_grant & {READ_TRACKERS{done_load}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+      done_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+      done_resp_reg  <= IOCB_RESP_OKAY;
+    end else if (~done_valid_reg | m_atomic_done_ready) begin
+      done_valid_reg <= done_any;
+      if (done_any) begin
+        done_index_reg <= partner_reg[done_pick];
+        done_resp_reg  <= rt_resp_flat[done_pick*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH];
+      end
+    end
+  end
+
+  assign m_atomic_done_valid = done_valid_reg;
+  assign m_atomic_done_index = done_index_reg;
+  assign m_atomic_done_resp = done_resp_reg;
 
   // DEVICE COMPLETION
   reg device_done_reg;

@@ -30,6 +30,9 @@ module iocb_read_tracker_entry #(
     regrant_valid,
     release_valid,
     timeout_tick,
+    atomic_sent,
+    atomic_bsent,
+    atomic_done_taken,
     report_read,
     report_poison,
     report_timeout,
@@ -49,7 +52,8 @@ module iocb_read_tracker_entry #(
     finish,
     err_read,
     err_poison,
-    err_timeout
+    err_timeout,
+    atomic_done
 );
 
   `include "iocb_defs.vh"
@@ -65,6 +69,7 @@ module iocb_read_tracker_entry #(
   localparam [KIND_WIDTH-1:0] KIND_READ = 2'd0;
   localparam [KIND_WIDTH-1:0] KIND_CLEAN = 2'd1;
   localparam [KIND_WIDTH-1:0] KIND_INVALIDATE = 2'd2;
+  localparam [KIND_WIDTH-1:0] KIND_ATOMIC = 2'd3;
 
   localparam TICK_WIDTH = 2;
   localparam [TICK_WIDTH-1:0] TICK_LAST = 2'd2;  // the next tick is the third
@@ -97,6 +102,9 @@ module iocb_read_tracker_entry #(
   input wire regrant_valid;
   input wire release_valid;
   input wire timeout_tick;
+  input wire atomic_sent;  // the ATOMIC message has left
+  input wire atomic_bsent;  // B handshake of the atomic
+  input wire atomic_done_taken;
   input wire report_read;
   input wire report_poison;
   input wire report_timeout;
@@ -117,6 +125,7 @@ module iocb_read_tracker_entry #(
   output wire err_read;
   output wire err_poison;
   output wire err_timeout;
+  output wire atomic_done;  // result or timeout for the write tracker
 
   function [IOCB_AXI_RESP_WIDTH-1:0] fabric_resp;
     input [IOCB_FAB_ERROR_WIDTH-1:0] error;
@@ -168,6 +177,10 @@ module iocb_read_tracker_entry #(
   reg err_poison_next;
   reg err_timeout_reg;
   reg err_timeout_next;
+  reg bsent_reg;
+  reg bsent_next;
+  reg done_reg;
+  reg done_next;
 
   // DECODE
   wire [KIND_WIDTH-1:0] alloc_kind;
@@ -188,10 +201,14 @@ module iocb_read_tracker_entry #(
   wire busy;
   wire [IOCB_FAB_ERROR_WIDTH-1:0] answer_error;
   wire [IOCB_AXI_RESP_WIDTH-1:0] answer_resp;
+  wire is_atomic;
+  wire [KIND_WIDTH-1:0] kind_next;
   reg [IOCB_FAB_OPCODE_WIDTH-1:0] opcode;
 
   assign alloc_kind = (alloc_opcode == IOCB_AXOP_CLEAN) ? KIND_CLEAN :
-      (alloc_opcode == IOCB_AXOP_INVALIDATE) ? KIND_INVALIDATE : KIND_READ;
+      (alloc_opcode == IOCB_AXOP_INVALIDATE) ? KIND_INVALIDATE :
+      (alloc_opcode == IOCB_AXOP_NORMAL) ? KIND_READ : KIND_ATOMIC;
+  assign is_atomic = kind_reg == KIND_ATOMIC;
 
   assign busy = state_reg != STATE_FREE;
   assign passed_now = passed_reg | order_point;
@@ -209,7 +226,8 @@ module iocb_read_tracker_entry #(
   assign timeout_now = waiting & ~timed_out_reg & ~answer & timeout_tick & (tick_reg == TICK_LAST);
   assign answer_error = dat_valid ? dat_error : rsp_error;
   assign answer_resp = fabric_resp(answer_error);
-  assign error_pending = err_read_reg | err_poison_reg | err_timeout_reg;
+  assign error_pending = err_read_reg | err_poison_reg | err_timeout_reg | done_reg;
+  assign kind_next = alloc_valid ? alloc_kind : kind_reg;
 
   // REQUEST
   always @* begin
@@ -229,7 +247,9 @@ module iocb_read_tracker_entry #(
   end
 
   // Send conditions
-  assign gate = may_issue & (device_reg ? (device_go & passed_now) :
+  // An atomic has no request of its own. Its ATOMIC message leaves from the
+  // write tracker.
+  assign gate = may_issue & ~is_atomic & (device_reg ? (device_go & passed_now) :
       ((kind_reg == KIND_READ) | passed_now));
 
   assign send_watched = send_valid & (opcode == IOCB_REQ_READ_WATCHED);
@@ -252,6 +272,8 @@ module iocb_read_tracker_entry #(
     err_read_next = err_read_reg & ~report_read;
     err_poison_next = err_poison_reg & ~report_poison;
     err_timeout_next = err_timeout_reg & ~report_timeout;
+    bsent_next = bsent_reg | atomic_bsent;
+    done_next = (done_reg & ~atomic_done_taken) | (is_atomic & (keep_answer | timeout_now));
 
     // Watch and replay
     if (order_event) begin
@@ -277,7 +299,7 @@ module iocb_read_tracker_entry #(
     if (waiting & timeout_tick & ~timed_out_reg & (tick_reg != TICK_LAST)) begin
       tick_next = tick_reg + 1'b1;
     end
-    if (sent_valid) begin
+    if (sent_valid | atomic_sent) begin
       tick_next = {TICK_WIDTH{1'b0}};
     end
     if (timeout_now) begin
@@ -295,13 +317,13 @@ module iocb_read_tracker_entry #(
     if (keep_answer) begin
       resp_next   = answer_resp;
       poison_next = dat_valid & dat_poison;
-      zero_next   = ~dat_valid | (kind_reg != KIND_READ);
+      zero_next   = ~dat_valid | (kind_reg == KIND_CLEAN) | (kind_reg == KIND_INVALIDATE);
     end
 
     // Transitions
     case (state_reg)
       STATE_WAIT: begin
-        if (send_valid) begin
+        if (send_valid | atomic_sent) begin
           state_next = STATE_PENDING;
         end
       end
@@ -334,7 +356,7 @@ module iocb_read_tracker_entry #(
     // Allocation
     if (alloc_valid) begin
       state_next = alloc_sent ? STATE_PENDING : STATE_WAIT;
-      allow_retry_next = 1'b1;
+      allow_retry_next = alloc_kind != KIND_ATOMIC;
       passed_next = alloc_relaxed | order_point;
       watched_next = alloc_sent & alloc_sent_watched;
       marked_next = 1'b0;
@@ -348,10 +370,14 @@ module iocb_read_tracker_entry #(
       err_read_next = 1'b0;
       err_poison_next = 1'b0;
       err_timeout_next = 1'b0;
+      bsent_next = 1'b0;
+      done_next = 1'b0;
     end
 
+    // The R beat of an atomic follows its B handshake.
     ready_next = (state_next != STATE_FREE) & (timed_out_next |
-        ((state_next == STATE_DONE) & passed_next & ~replay_next));
+        ((state_next == STATE_DONE) & passed_next & ~replay_next)) &
+        ((kind_next != KIND_ATOMIC) | bsent_next);
 
     // Errors are logged once per line, from the answer that the line keeps.
     if (ready_next & ~ready_reg & ~timed_out_next) begin
@@ -379,6 +405,8 @@ module iocb_read_tracker_entry #(
       err_read_reg <= 1'b0;
       err_poison_reg <= 1'b0;
       err_timeout_reg <= 1'b0;
+      bsent_reg <= 1'b0;
+      done_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       allow_retry_reg <= allow_retry_next;
@@ -396,6 +424,8 @@ module iocb_read_tracker_entry #(
       err_read_reg <= err_read_next;
       err_poison_reg <= err_poison_next;
       err_timeout_reg <= err_timeout_next;
+      bsent_reg <= bsent_next;
+      done_reg <= done_next;
     end
   end
 
@@ -438,5 +468,6 @@ module iocb_read_tracker_entry #(
   assign err_read = err_read_reg;
   assign err_poison = err_poison_reg;
   assign err_timeout = err_timeout_reg;
+  assign atomic_done = done_reg;
 
 endmodule

@@ -13,6 +13,7 @@ module iocb_resp_rob #(
     s_bburst_id,
     s_bburst_lines,
     s_bburst_resp,
+    s_bburst_atomic,
     s_bburst_index,
     s_rburst_valid,
     s_rburst_ready,
@@ -27,6 +28,7 @@ module iocb_resp_rob #(
     wt_bdone_valid,
     wt_bdone_bidx,
     wt_bdone_resp,
+    wt_bdone_rt_index,
     bar_bdone_valid,
     bar_bdone_bidx,
     rt_alloc_valid,
@@ -46,6 +48,9 @@ module iocb_resp_rob #(
     m_b_ready,
     m_b_id,
     m_b_resp,
+    m_b_atomic,
+    m_b_local,
+    m_b_rt,
     m_r_valid,
     m_r_ready,
     m_r_id,
@@ -71,6 +76,7 @@ module iocb_resp_rob #(
   input wire [ID_WIDTH-1:0] s_bburst_id;
   input wire [LINE_COUNT_WIDTH-1:0] s_bburst_lines;
   input wire [IOCB_AXI_RESP_WIDTH-1:0] s_bburst_resp;
+  input wire s_bburst_atomic;
   output wire [B_INDEX_WIDTH-1:0] s_bburst_index;
   input wire s_rburst_valid;
   output wire s_rburst_ready;
@@ -85,6 +91,7 @@ module iocb_resp_rob #(
   input wire wt_bdone_valid;
   input wire [B_INDEX_WIDTH-1:0] wt_bdone_bidx;
   input wire [IOCB_AXI_RESP_WIDTH-1:0] wt_bdone_resp;
+  input wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
   input wire bar_bdone_valid;
   input wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
   input wire rt_alloc_valid;
@@ -104,6 +111,9 @@ module iocb_resp_rob #(
   input wire m_b_ready;
   output wire [ID_WIDTH-1:0] m_b_id;
   output wire [IOCB_AXI_RESP_WIDTH-1:0] m_b_resp;
+  output wire m_b_atomic;
+  output wire m_b_local;
+  output wire [RT_INDEX_WIDTH-1:0] m_b_rt;
   output wire m_r_valid;
   input wire m_r_ready;
   output wire [ID_WIDTH-1:0] m_r_id;
@@ -115,7 +125,8 @@ module iocb_resp_rob #(
   // B BURSTS
   iocb_resp_rob_bresp #(
       .ID_WIDTH(ID_WIDTH),
-      .B_BURSTS(B_BURSTS)
+      .B_BURSTS(B_BURSTS),
+      .READ_TRACKERS(READ_TRACKERS)
   ) u_bresp (
       .clk(clk),
       .rst_n(rst_n),
@@ -124,16 +135,21 @@ module iocb_resp_rob #(
       .s_bburst_id(s_bburst_id),
       .s_bburst_lines(s_bburst_lines),
       .s_bburst_resp(s_bburst_resp),
+      .s_bburst_atomic(s_bburst_atomic),
       .s_bburst_index(s_bburst_index),
       .wt_bdone_valid(wt_bdone_valid),
       .wt_bdone_bidx(wt_bdone_bidx),
       .wt_bdone_resp(wt_bdone_resp),
+      .wt_bdone_rt_index(wt_bdone_rt_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx),
       .m_b_valid(m_b_valid),
       .m_b_ready(m_b_ready),
       .m_b_id(m_b_id),
-      .m_b_resp(m_b_resp)
+      .m_b_resp(m_b_resp),
+      .m_b_atomic(m_b_atomic),
+      .m_b_local(m_b_local),
+      .m_b_rt(m_b_rt)
   );
 
   // R BURSTS

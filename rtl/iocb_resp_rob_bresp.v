@@ -1,7 +1,8 @@
 // B burst table with per-ID order and response merge.
 module iocb_resp_rob_bresp #(
     parameter ID_WIDTH = 8,
-    parameter B_BURSTS = 128
+    parameter B_BURSTS = 128,
+    parameter READ_TRACKERS = 256
 ) (
     clk,
     rst_n,
@@ -10,21 +11,27 @@ module iocb_resp_rob_bresp #(
     s_bburst_id,
     s_bburst_lines,
     s_bburst_resp,
+    s_bburst_atomic,
     s_bburst_index,
     wt_bdone_valid,
     wt_bdone_bidx,
     wt_bdone_resp,
+    wt_bdone_rt_index,
     bar_bdone_valid,
     bar_bdone_bidx,
     m_b_valid,
     m_b_ready,
     m_b_id,
-    m_b_resp
+    m_b_resp,
+    m_b_atomic,
+    m_b_local,
+    m_b_rt
 );
 
   `include "iocb_defs.vh"
 
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
+  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam LINE_COUNT_WIDTH = IOCB_PAGE_OFFSET - IOCB_LINE_OFFSET + 1;
 
   input wire clk;
@@ -34,16 +41,21 @@ module iocb_resp_rob_bresp #(
   input wire [ID_WIDTH-1:0] s_bburst_id;
   input wire [LINE_COUNT_WIDTH-1:0] s_bburst_lines;
   input wire [IOCB_AXI_RESP_WIDTH-1:0] s_bburst_resp;
+  input wire s_bburst_atomic;
   output wire [B_INDEX_WIDTH-1:0] s_bburst_index;
   input wire wt_bdone_valid;
   input wire [B_INDEX_WIDTH-1:0] wt_bdone_bidx;
   input wire [IOCB_AXI_RESP_WIDTH-1:0] wt_bdone_resp;
+  input wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
   input wire bar_bdone_valid;
   input wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
   output wire m_b_valid;
   input wire m_b_ready;
   output wire [ID_WIDTH-1:0] m_b_id;
   output wire [IOCB_AXI_RESP_WIDTH-1:0] m_b_resp;
+  output wire m_b_atomic;
+  output wire m_b_local;  // atomic completed locally, no read tracker
+  output wire [RT_INDEX_WIDTH-1:0] m_b_rt;
 
   function [IOCB_AXI_RESP_WIDTH-1:0] worst_resp;
     input [IOCB_AXI_RESP_WIDTH-1:0] first;
@@ -67,6 +79,9 @@ module iocb_resp_rob_bresp #(
   wire [B_BURSTS*B_INDEX_WIDTH-1:0] successor_flat;
   wire [B_BURSTS*ID_WIDTH-1:0] id_flat;
   wire [B_BURSTS*IOCB_AXI_RESP_WIDTH-1:0] resp_flat;
+  wire [B_BURSTS-1:0] atomic_flags;
+  wire [B_BURSTS-1:0] local_flags;
+  wire [B_BURSTS*RT_INDEX_WIDTH-1:0] rt_flat;
   wire [B_BURSTS-1:0] id_hit;
   wire [B_BURSTS-1:0] send_grant;
   wire [B_BURSTS-1:0] send_onehot;
@@ -106,6 +121,12 @@ module iocb_resp_rob_bresp #(
   reg b_valid_reg;
   reg [ID_WIDTH-1:0] b_id_reg;
   reg [IOCB_AXI_RESP_WIDTH-1:0] b_resp_reg;
+  reg b_atomic_reg;
+  reg b_local_reg;
+  reg [RT_INDEX_WIDTH-1:0] b_rt_reg;
+  reg send_atomic;
+  reg send_local;
+  reg [RT_INDEX_WIDTH-1:0] send_rt;
   reg [ID_WIDTH-1:0] send_id;
   reg [IOCB_AXI_RESP_WIDTH-1:0] send_resp;
   reg [B_INDEX_WIDTH-1:0] send_successor;
@@ -140,6 +161,9 @@ module iocb_resp_rob_bresp #(
     send_resp = {IOCB_AXI_RESP_WIDTH{1'b0}};
     send_successor = {B_INDEX_WIDTH{1'b0}};
     send_successor_valid = 1'b0;
+    send_atomic = 1'b0;
+    send_local = 1'b0;
+    send_rt = {RT_INDEX_WIDTH{1'b0}};
     for (select = 0; select < B_BURSTS; select = select + 1) begin
       send_id = send_id | (id_flat[select*ID_WIDTH+:ID_WIDTH] & {ID_WIDTH{send_grant[select]}});
       send_resp = send_resp | (resp_flat[select*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH] &
@@ -147,6 +171,10 @@ module iocb_resp_rob_bresp #(
       send_successor = send_successor | (successor_flat[select*B_INDEX_WIDTH+:B_INDEX_WIDTH] &
           {B_INDEX_WIDTH{send_grant[select]}});
       send_successor_valid = send_successor_valid | (successor_valid[select] & send_onehot[select]);
+      send_atomic = send_atomic | (atomic_flags[select] & send_grant[select]);
+      send_local = send_local | (local_flags[select] & send_grant[select]);
+      send_rt = send_rt | (rt_flat[select*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] &
+          {RT_INDEX_WIDTH{send_grant[select]}});
     end
   end
 
@@ -163,6 +191,9 @@ module iocb_resp_rob_bresp #(
       reg head_reg;  // oldest burst of its ID
       reg successor_valid_reg;
       reg [B_INDEX_WIDTH-1:0] successor_reg;
+      reg atomic_reg;
+      reg local_reg;
+      reg [RT_INDEX_WIDTH-1:0] rt_reg;
       wire alloc_hit;
       wire write_hit;
       wire barrier_hit;
@@ -213,14 +244,20 @@ module iocb_resp_rob_bresp #(
           lines_reg <= {LINE_COUNT_WIDTH{1'b0}};
           resp_reg <= IOCB_RESP_OKAY;
           successor_reg <= {B_INDEX_WIDTH{1'b0}};
+          atomic_reg <= 1'b0;
+          local_reg <= 1'b0;
+          rt_reg <= {RT_INDEX_WIDTH{1'b0}};
         end else if (alloc_hit) begin
           id_reg <= s_bburst_id;
           lines_reg <= s_bburst_lines;
           resp_reg <= s_bburst_resp;
+          atomic_reg <= s_bburst_atomic;
+          local_reg <= s_bburst_lines == {LINE_COUNT_WIDTH{1'b0}};
         end else begin
           lines_reg <= lines_reg - lines_done;
           if (write_hit) begin
             resp_reg <= merged_resp;
+            rt_reg <= wt_bdone_rt_index;
           end
           if (alloc & id_hit[entry]) begin
             successor_reg <= free_index;
@@ -235,6 +272,9 @@ module iocb_resp_rob_bresp #(
       assign successor_flat[entry*B_INDEX_WIDTH+:B_INDEX_WIDTH] = successor_reg;
       assign id_flat[entry*ID_WIDTH+:ID_WIDTH] = id_reg;
       assign resp_flat[entry*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH] = resp_reg;
+      assign atomic_flags[entry] = atomic_reg;
+      assign local_flags[entry] = local_reg;
+      assign rt_flat[entry*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] = rt_reg;
     end
   endgenerate
 
@@ -245,11 +285,17 @@ module iocb_resp_rob_bresp #(
       b_id_reg <= {ID_WIDTH{1'b0}};
       b_resp_reg <= IOCB_RESP_OKAY;
       b_index_reg <= {B_INDEX_WIDTH{1'b0}};
+      b_atomic_reg <= 1'b0;
+      b_local_reg <= 1'b0;
+      b_rt_reg <= {RT_INDEX_WIDTH{1'b0}};
     end else if (output_free) begin
       b_valid_reg <= send;
       if (send) begin
         b_id_reg <= send_id;
         b_resp_reg <= send_resp;
+        b_atomic_reg <= send_atomic;
+        b_local_reg <= send_local;
+        b_rt_reg <= send_rt;
         b_index_reg <= send_index;
       end
     end
@@ -260,5 +306,8 @@ module iocb_resp_rob_bresp #(
   assign m_b_valid = b_valid_reg;
   assign m_b_id = b_id_reg;
   assign m_b_resp = b_resp_reg;
+  assign m_b_atomic = b_atomic_reg;
+  assign m_b_local = b_local_reg;
+  assign m_b_rt = b_rt_reg;
 
 endmodule

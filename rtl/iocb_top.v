@@ -295,6 +295,7 @@ module iocb_top #(
   wire [LINE_ADDR_WIDTH-1:0] wline_line;
   wire [IOCB_STAMP_WIDTH-1:0] wline_stamp;
   wire [B_INDEX_WIDTH-1:0] wline_bidx;
+  wire [R_INDEX_WIDTH-1:0] wline_rbidx;
   wire [WT_INDEX_WIDTH-1:0] wline_index;
 
   // READ LINE OPERATIONS
@@ -319,6 +320,7 @@ module iocb_top #(
   wire [LINE_COUNT_WIDTH-1:0] bburst_lines;
   wire [IOCB_AXI_RESP_WIDTH-1:0] bburst_resp;
   wire [B_INDEX_WIDTH-1:0] bburst_index;
+  wire bburst_atomic;
   wire rburst_valid;
   wire rburst_ready;
   wire [ID_WIDTH-1:0] rburst_id;
@@ -344,6 +346,9 @@ module iocb_top #(
   wire b_ready;
   wire [ID_WIDTH-1:0] b_id;
   wire [IOCB_AXI_RESP_WIDTH-1:0] b_resp;
+  wire b_atomic;
+  wire b_local;
+  wire [RT_INDEX_WIDTH-1:0] b_rt;
   wire r_valid;
   wire r_ready;
   wire [ID_WIDTH-1:0] r_id;
@@ -363,6 +368,7 @@ module iocb_top #(
   wire wt_alloc_nosnoop;
   wire wt_alloc_poison;
   wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
+  wire [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
   wire bar_alloc_valid;
   wire [B_INDEX_WIDTH-1:0] bar_alloc_bidx;
 
@@ -378,6 +384,7 @@ module iocb_top #(
   wire rt_alloc_relaxed;
   wire [IOCB_LINE_BYTES-1:0] rt_alloc_mask;
   wire [R_INDEX_WIDTH-1:0] rt_alloc_rbidx;
+  wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;
 
   // ORDERING STATE
   wire [WRITE_TRACKERS-1:0] wt_may_request;
@@ -405,6 +412,16 @@ module iocb_top #(
   wire wt_bdone_valid;
   wire [B_INDEX_WIDTH-1:0] wt_bdone_bidx;
   wire [IOCB_AXI_RESP_WIDTH-1:0] wt_bdone_resp;
+  wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
+
+  // ATOMICS
+  wire atomic_done_valid;
+  wire atomic_done_ready;
+  wire [WT_INDEX_WIDTH-1:0] atomic_done_index;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] atomic_done_resp;
+  wire atomic_bsent_valid;
+  wire [RT_INDEX_WIDTH-1:0] atomic_bsent_index;
+  wire atomic_sent_valid;
 
   // READ TRACKER STATE
   wire [READ_TRACKERS*LINE_ADDR_WIDTH-1:0] rt_line_flat;
@@ -454,6 +471,8 @@ module iocb_top #(
   wire wb_poison;
   wire wb_comp;
   wire wb_reserved;
+  wire [IOCB_OPCODE_WIDTH-1:0] wb_atomic;
+  wire [RT_INDEX_WIDTH-1:0] wb_rt_index;
   wire ack_valid;
   wire ack_ready;
   wire [WT_INDEX_WIDTH-1:0] ack_index;
@@ -543,11 +562,15 @@ module iocb_top #(
   wire log_clear;
   wire [IOCB_ERR_TYPES*IOCB_ERR_COUNT_WIDTH-1:0] err_counts;
 
+  // The ATOMIC message leaves its write-back queue for the fabric port.
+  assign atomic_sent_valid = wb_valid && wb_ready && wb_atomic != {IOCB_OPCODE_WIDTH{1'b0}};
+
   iocb_axi_front #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
       .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
+      .READ_TRACKERS(READ_TRACKERS),
       .B_BURSTS(B_BURSTS),
       .R_BURSTS(R_BURSTS)
   ) u_axi_front (
@@ -611,6 +634,7 @@ module iocb_top #(
       .m_wline_stamp(wline_stamp),
       .m_wline_bidx(wline_bidx),
       .m_wline_index(wline_index),
+      .m_wline_rbidx(wline_rbidx),
       .m_rline_valid(rline_valid),
       .m_rline_ready(rline_ready),
       .m_rline_id(rline_id),
@@ -630,6 +654,7 @@ module iocb_top #(
       .m_bburst_lines(bburst_lines),
       .m_bburst_resp(bburst_resp),
       .m_bburst_index(bburst_index),
+      .m_bburst_atomic(bburst_atomic),
       .m_rburst_valid(rburst_valid),
       .m_rburst_ready(rburst_ready),
       .m_rburst_id(rburst_id),
@@ -651,6 +676,11 @@ module iocb_top #(
       .s_b_ready(b_ready),
       .s_b_id(b_id),
       .s_b_resp(b_resp),
+      .s_b_atomic(b_atomic),
+      .s_b_local(b_local),
+      .s_b_rt(b_rt),
+      .m_bsent_valid(atomic_bsent_valid),
+      .m_bsent_index(atomic_bsent_index),
       .s_r_valid(r_valid),
       .s_r_ready(r_ready),
       .s_r_id(r_id),
@@ -700,6 +730,7 @@ module iocb_top #(
       .s_wline_line(wline_line),
       .s_wline_stamp(wline_stamp),
       .s_wline_bidx(wline_bidx),
+      .s_wline_rbidx(wline_rbidx),
       .s_wline_index(wline_index),
       .s_rline_valid(rline_valid),
       .s_rline_ready(rline_ready),
@@ -724,6 +755,7 @@ module iocb_top #(
       .wt_alloc_nosnoop(wt_alloc_nosnoop),
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
+      .wt_alloc_rt_index(wt_alloc_rt_index),
       .bar_alloc_valid(bar_alloc_valid),
       .bar_alloc_bidx(bar_alloc_bidx),
       .bar_bdone_valid(bar_bdone_valid),
@@ -738,6 +770,7 @@ module iocb_top #(
       .rt_alloc_relaxed(rt_alloc_relaxed),
       .rt_alloc_mask(rt_alloc_mask),
       .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_alloc_wt_index(rt_alloc_wt_index),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),
@@ -773,6 +806,7 @@ module iocb_top #(
       .wt_alloc_nosnoop(wt_alloc_nosnoop),
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
+      .wt_alloc_rt_index(wt_alloc_rt_index),
       .obuf_write_valid(obuf_write_valid),
       .obuf_write_index(obuf_write_index),
       .obuf_write_data(obuf_write_data),
@@ -805,6 +839,11 @@ module iocb_top #(
       .wt_bdone_valid(wt_bdone_valid),
       .wt_bdone_bidx(wt_bdone_bidx),
       .wt_bdone_resp(wt_bdone_resp),
+      .wt_bdone_rt_index(wt_bdone_rt_index),
+      .s_atomic_done_valid(atomic_done_valid),
+      .s_atomic_done_ready(atomic_done_ready),
+      .s_atomic_done_index(atomic_done_index),
+      .s_atomic_done_resp(atomic_done_resp),
       .m_wreq_valid(wreq_valid),
       .m_wreq_ready(wreq_ready),
       .m_wreq_opcode(wreq_opcode),
@@ -824,6 +863,8 @@ module iocb_top #(
       .m_wb_poison(wb_poison),
       .m_wb_comp(wb_comp),
       .m_wb_reserved(wb_reserved),
+      .m_wb_atomic(wb_atomic),
+      .m_wb_rt_index(wb_rt_index),
       .m_ack_valid(ack_valid),
       .m_ack_ready(ack_ready),
       .m_ack_index(ack_index),
@@ -862,11 +903,21 @@ module iocb_top #(
       .rt_alloc_nosnoop(rt_alloc_nosnoop),
       .rt_alloc_relaxed(rt_alloc_relaxed),
       .rt_alloc_mask(rt_alloc_mask),
+      .rt_alloc_wt_index(rt_alloc_wt_index),
       .rt_may_issue(rt_may_issue),
       .rt_order_point(rt_order_point),
       .snp_mark(snp_mark),
       .wt_commit_valid(wt_commit_valid),
       .wt_commit_line(wt_commit_line),
+      .atomic_sent_valid(atomic_sent_valid),
+      .atomic_sent_index(wb_rt_index),
+      .atomic_sent_line(wb_line),
+      .atomic_bsent_valid(atomic_bsent_valid),
+      .atomic_bsent_index(atomic_bsent_index),
+      .m_atomic_done_valid(atomic_done_valid),
+      .m_atomic_done_ready(atomic_done_ready),
+      .m_atomic_done_index(atomic_done_index),
+      .m_atomic_done_resp(atomic_done_resp),
       .dev_go_valid(dev_go_valid),
       .dev_go_write(dev_go_write),
       .dev_go_index(dev_go_index),
@@ -923,6 +974,7 @@ module iocb_top #(
       .s_bburst_id(bburst_id),
       .s_bburst_lines(bburst_lines),
       .s_bburst_resp(bburst_resp),
+      .s_bburst_atomic(bburst_atomic),
       .s_bburst_index(bburst_index),
       .s_rburst_valid(rburst_valid),
       .s_rburst_ready(rburst_ready),
@@ -937,6 +989,7 @@ module iocb_top #(
       .wt_bdone_valid(wt_bdone_valid),
       .wt_bdone_bidx(wt_bdone_bidx),
       .wt_bdone_resp(wt_bdone_resp),
+      .wt_bdone_rt_index(wt_bdone_rt_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx),
       .rt_alloc_valid(rt_alloc_valid),
@@ -956,6 +1009,9 @@ module iocb_top #(
       .m_b_ready(b_ready),
       .m_b_id(b_id),
       .m_b_resp(b_resp),
+      .m_b_atomic(b_atomic),
+      .m_b_local(b_local),
+      .m_b_rt(b_rt),
       .m_r_valid(r_valid),
       .m_r_ready(r_ready),
       .m_r_id(r_id),
@@ -1084,6 +1140,8 @@ module iocb_top #(
       .s_wb_poison(wb_poison),
       .s_wb_comp(wb_comp),
       .s_wb_reserved(wb_reserved),
+      .s_wb_atomic(wb_atomic),
+      .s_wb_rt_index(wb_rt_index),
       .s_ack_valid(ack_valid),
       .s_ack_ready(ack_ready),
       .s_ack_index(ack_index),

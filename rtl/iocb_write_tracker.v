@@ -17,6 +17,7 @@ module iocb_write_tracker #(
     wt_alloc_nosnoop,
     wt_alloc_poison,
     wt_alloc_bidx,
+    wt_alloc_rt_index,
     obuf_write_valid,
     obuf_write_index,
     obuf_write_data,
@@ -49,6 +50,11 @@ module iocb_write_tracker #(
     wt_bdone_valid,
     wt_bdone_bidx,
     wt_bdone_resp,
+    wt_bdone_rt_index,
+    s_atomic_done_valid,
+    s_atomic_done_ready,
+    s_atomic_done_index,
+    s_atomic_done_resp,
     m_wreq_valid,
     m_wreq_ready,
     m_wreq_opcode,
@@ -68,6 +74,8 @@ module iocb_write_tracker #(
     m_wb_poison,
     m_wb_comp,
     m_wb_reserved,
+    m_wb_atomic,
+    m_wb_rt_index,
     m_ack_valid,
     m_ack_ready,
     m_ack_index,
@@ -108,6 +116,7 @@ module iocb_write_tracker #(
   input wire wt_alloc_nosnoop;
   input wire wt_alloc_poison;
   input wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
+  input wire [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
   input wire obuf_write_valid;
   input wire [WT_INDEX_WIDTH-1:0] obuf_write_index;
   input wire [IOCB_LINE_WIDTH-1:0] obuf_write_data;
@@ -140,6 +149,13 @@ module iocb_write_tracker #(
   output wire wt_bdone_valid;
   output wire [B_INDEX_WIDTH-1:0] wt_bdone_bidx;
   output wire [IOCB_AXI_RESP_WIDTH-1:0] wt_bdone_resp;
+  output wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
+
+  // ATOMIC RESULTS
+  input wire s_atomic_done_valid;
+  output wire s_atomic_done_ready;
+  input wire [WT_INDEX_WIDTH-1:0] s_atomic_done_index;
+  input wire [IOCB_AXI_RESP_WIDTH-1:0] s_atomic_done_resp;
   output wire m_wreq_valid;
   input wire m_wreq_ready;
   output wire [IOCB_FAB_OPCODE_WIDTH-1:0] m_wreq_opcode;
@@ -159,6 +175,8 @@ module iocb_write_tracker #(
   output wire m_wb_poison;
   output wire m_wb_comp;
   output wire m_wb_reserved;
+  output wire [IOCB_OPCODE_WIDTH-1:0] m_wb_atomic;
+  output wire [RT_INDEX_WIDTH-1:0] m_wb_rt_index;
   output wire m_ack_valid;
   input wire m_ack_ready;
   output wire [WT_INDEX_WIDTH-1:0] m_ack_index;
@@ -198,12 +216,6 @@ module iocb_write_tracker #(
     end
   endfunction
 
-  // Far atomics do not pass through the write trackers, so a line only
-  // needs its region type.
-  wire [IOCB_OPCODE_WIDTH-1:0] alloc_opcode_unused;
-
-  assign alloc_opcode_unused = wt_alloc_opcode;
-
   // TRACKER VECTORS
   wire [WRITE_TRACKERS*IOCB_HOME_WIDTH-1:0] home_flat;
   wire [WRITE_TRACKERS*B_INDEX_WIDTH-1:0] bidx_flat;
@@ -215,6 +227,9 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] request_allow_retry;
   wire [WRITE_TRACKERS-1:0] granted;
   wire [WRITE_TRACKERS-1:0] device_ready;
+  wire [WRITE_TRACKERS-1:0] atomic_ready;
+  wire [WRITE_TRACKERS*IOCB_OPCODE_WIDTH-1:0] atomic_flat;
+  wire [WRITE_TRACKERS*RT_INDEX_WIDTH-1:0] rt_index_flat;
   wire [WRITE_TRACKERS-1:0] data_expected;
   wire [WRITE_TRACKERS-1:0] answer_device;
   wire [WRITE_TRACKERS-1:0] ack_pending;
@@ -286,6 +301,22 @@ module iocb_write_tracker #(
       device_ready[device_index];
   assign device_launch = m_wb_valid & m_wb_ready & m_wb_comp;
 
+  // ATOMIC PICK
+  // Atomics at their ordering point leave through the device issue slot, one
+  // per cycle. The pick is registered and checked again when it is used.
+  reg atomic_pick_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] atomic_pick_index_reg;
+  wire [WRITE_TRACKERS-1:0] atomic_grant;
+  wire atomic_any;
+  wire [WT_INDEX_WIDTH-1:0] atomic_index;
+  wire atomic_valid;
+  wire issue_valid;
+  wire [WT_INDEX_WIDTH-1:0] issue_index;
+
+  assign atomic_valid = atomic_pick_valid_reg & atomic_ready[atomic_pick_index_reg];
+  assign issue_valid = device_valid | atomic_valid;
+  assign issue_index = device_valid ? device_index : atomic_pick_index_reg;
+
   // RETIRE
   // Commits use the retire port at line rate. A device completion waits in
   // device_done_reg and stops commits for one cycle to take the port.
@@ -299,6 +330,7 @@ module iocb_write_tracker #(
   wire [WT_INDEX_WIDTH-1:0] retire_index;
 
   assign retire_valid = commit_valid | device_done_reg;
+  assign s_atomic_done_ready = ~(|answer_device);
   assign retire_index = commit_valid ? commit_index : device_done_index_reg;
 
   // ACK AND REPORT PICKS
@@ -326,7 +358,8 @@ module iocb_write_tracker #(
 
       iocb_write_tracker_entry #(
           .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
-          .B_INDEX_WIDTH(B_INDEX_WIDTH)
+          .B_INDEX_WIDTH(B_INDEX_WIDTH),
+          .RT_INDEX_WIDTH(RT_INDEX_WIDTH)
       ) u_entry (
           .clk(clk),
           .rst_n(rst_n),
@@ -337,6 +370,8 @@ module iocb_write_tracker #(
           .alloc_nosnoop(wt_alloc_nosnoop),
           .alloc_poison(wt_alloc_poison),
           .alloc_bidx(wt_alloc_bidx),
+          .alloc_opcode(wt_alloc_opcode),
+          .alloc_rt_index(wt_alloc_rt_index),
           .line_done_valid(line_done_valid & (line_done_index == TRACKER_INDEX)),
           .line_done_full(&line_done_mask),
           .may_request(wt_may_request[tracker]),
@@ -355,6 +390,9 @@ module iocb_write_tracker #(
           .commit_valid(commit_onehot[tracker]),
           .device_issue_valid(device_issue_onehot[tracker]),
           .retire_valid(retire_valid & (retire_index == TRACKER_INDEX)),
+          .atomic_done_valid(s_atomic_done_valid & s_atomic_done_ready &
+                             (s_atomic_done_index == TRACKER_INDEX)),
+          .atomic_done_resp(s_atomic_done_resp),
           .ack_taken(ack_load & ack_grant[tracker]),
           .ack_sending(ack_valid_reg & (ack_index_reg == TRACKER_INDEX)),
           .report_grant(report_grant[tracker]),
@@ -377,6 +415,9 @@ module iocb_write_tracker #(
           .request_allow_retry(request_allow_retry[tracker]),
           .granted(granted[tracker]),
           .device_ready(device_ready[tracker]),
+          .atomic_ready(atomic_ready[tracker]),
+          .atomic(atomic_flat[tracker*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH]),
+          .rt_index(rt_index_flat[tracker*RT_INDEX_WIDTH+:RT_INDEX_WIDTH]),
           .data_expected(data_expected[tracker]),
           .answer_device(answer_device[tracker]),
           .ack_pending(ack_pending[tracker]),
@@ -509,8 +550,8 @@ module iocb_write_tracker #(
       .hold_index(snp_hold_index),
       .release_valid(snp_release_valid),
       .release_index(snp_release_index),
-      .device_valid(device_valid),
-      .device_index(device_index),
+      .device_valid(issue_valid),
+      .device_index(issue_index),
       .normal_space(normal_space),
       .reserved_space(reserved_space),
       .stall(device_done_reg),
@@ -531,6 +572,9 @@ module iocb_write_tracker #(
   reg [IOCB_HOME_WIDTH-1:0] start_home;
   reg start_full;
   reg start_poison;
+  reg [IOCB_OPCODE_WIDTH-1:0] start_atomic;
+  reg [RT_INDEX_WIDTH-1:0] start_rt_index;
+  reg [RT_INDEX_WIDTH-1:0] retire_rt_index;
   reg [B_INDEX_WIDTH-1:0] retire_bidx;
   reg [IOCB_AXI_RESP_WIDTH-1:0] retire_resp;
   wire [WRITE_TRACKERS-1:0] retire_onehot;
@@ -540,11 +584,14 @@ module iocb_write_tracker #(
       ({{(WRITE_TRACKERS - 1) {1'b0}}, device_done_reg} << device_done_index_reg);
 
   always @* begin
-    start_index = commit_valid ? commit_index : device_index;
+    start_index = commit_valid ? commit_index : issue_index;
     start_line = {LINE_ADDR_WIDTH{1'b0}};
     start_home = {IOCB_HOME_WIDTH{1'b0}};
     start_full = 1'b0;
     start_poison = 1'b0;
+    start_atomic = {IOCB_OPCODE_WIDTH{1'b0}};
+    start_rt_index = {RT_INDEX_WIDTH{1'b0}};
+    retire_rt_index = {RT_INDEX_WIDTH{1'b0}};
     retire_bidx = {B_INDEX_WIDTH{1'b0}};
     retire_resp = {IOCB_AXI_RESP_WIDTH{1'b0}};
     for (start_select = 0; start_select < WRITE_TRACKERS; start_select = start_select + 1) begin
@@ -556,6 +603,15 @@ module iocb_write_tracker #(
            {IOCB_HOME_WIDTH{start_onehot[start_select]}});
       start_full = start_full | (full[start_select] & start_onehot[start_select]);
       start_poison = start_poison | (wb_poison[start_select] & start_onehot[start_select]);
+      start_atomic = start_atomic |
+          (atomic_flat[start_select*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH] &
+           {IOCB_OPCODE_WIDTH{start_onehot[start_select]}});
+      start_rt_index = start_rt_index |
+          (rt_index_flat[start_select*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] &
+           {RT_INDEX_WIDTH{start_onehot[start_select]}});
+      retire_rt_index = retire_rt_index |
+          (rt_index_flat[start_select*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] &
+           {RT_INDEX_WIDTH{retire_onehot[start_select]}});
       retire_bidx = retire_bidx |
           (bidx_flat[start_select*B_INDEX_WIDTH+:B_INDEX_WIDTH] &
            {B_INDEX_WIDTH{retire_onehot[start_select]}});
@@ -572,7 +628,8 @@ module iocb_write_tracker #(
 
   iocb_write_tracker_writeback #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .WRITE_TRACKERS(WRITE_TRACKERS)
+      .WRITE_TRACKERS(WRITE_TRACKERS),
+      .READ_TRACKERS(READ_TRACKERS)
   ) u_writeback (
       .clk(clk),
       .rst_n(rst_n),
@@ -592,7 +649,9 @@ module iocb_write_tracker #(
       .start_home(start_home),
       .start_full(start_full),
       .start_poison(start_poison),
-      .start_device(device_issue_valid),
+      .start_device(device_issue_valid & ~(|start_atomic)),
+      .start_atomic(start_atomic),
+      .start_rt_index(start_rt_index),
       .start_reserved(commit_reserved),
       .normal_space(normal_space),
       .reserved_space(reserved_space),
@@ -606,13 +665,16 @@ module iocb_write_tracker #(
       .m_wb_data(m_wb_data),
       .m_wb_poison(m_wb_poison),
       .m_wb_comp(m_wb_comp),
-      .m_wb_reserved(m_wb_reserved)
+      .m_wb_reserved(m_wb_reserved),
+      .m_wb_atomic(m_wb_atomic),
+      .m_wb_rt_index(m_wb_rt_index)
   );
 
   // DEVICE COMPLETION AND RETIRE
   reg retire_valid_reg;
   reg [B_INDEX_WIDTH-1:0] bdone_bidx_reg;
   reg [IOCB_AXI_RESP_WIDTH-1:0] bdone_resp_reg;
+  reg [RT_INDEX_WIDTH-1:0] bdone_rt_index_reg;
   wire device_answered;
   wire [WT_INDEX_WIDTH-1:0] device_answer_index;
 
@@ -626,8 +688,39 @@ module iocb_write_tracker #(
     end else if (device_answered) begin
       device_done_reg <= 1'b1;
       device_done_index_reg <= device_answer_index;
+    end else if (s_atomic_done_valid) begin
+      // An atomic result waits in the read tracker while a completion
+      // takes this register.
+      device_done_reg <= 1'b1;
+      device_done_index_reg <= s_atomic_done_index;
     end else if (device_done_reg) begin
       device_done_reg <= 1'b0;
+    end
+  end
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_atomic_picker (
+      .request(atomic_ready & ~device_issue_onehot),
+      .grant(atomic_grant),
+      .valid(atomic_any)
+  );
+
+  iocb_onehot_encoder #(
+      .N(WRITE_TRACKERS)
+  ) u_atomic_encoder (
+      .onehot(atomic_grant),
+      .index(atomic_index)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      atomic_pick_valid_reg <= 1'b0;
+      atomic_pick_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+    end else begin
+      atomic_pick_valid_reg <= atomic_any;
+      atomic_pick_index_reg <= atomic_index;
     end
   end
 
@@ -636,10 +729,12 @@ module iocb_write_tracker #(
       retire_valid_reg <= 1'b0;
       bdone_bidx_reg <= {B_INDEX_WIDTH{1'b0}};
       bdone_resp_reg <= IOCB_RESP_OKAY;
+      bdone_rt_index_reg <= {RT_INDEX_WIDTH{1'b0}};
     end else begin
       retire_valid_reg <= retire_valid;
       bdone_bidx_reg <= retire_bidx;
       bdone_resp_reg <= retire_resp;
+      bdone_rt_index_reg <= retire_rt_index;
     end
   end
 
@@ -801,6 +896,7 @@ module iocb_write_tracker #(
   assign wt_bdone_valid = retire_valid_reg;
   assign wt_bdone_bidx = bdone_bidx_reg;
   assign wt_bdone_resp = bdone_resp_reg;
+  assign wt_bdone_rt_index = bdone_rt_index_reg;
   assign m_wreq_valid = wreq_valid_reg;
   assign m_wreq_opcode = wreq_opcode_reg;
   assign m_wreq_index = wreq_index_reg;

@@ -1,7 +1,8 @@
 // State of one write tracker from allocation until it is free again.
 module iocb_write_tracker_entry #(
     parameter LINE_ADDR_WIDTH = 42,
-    parameter B_INDEX_WIDTH = 7
+    parameter B_INDEX_WIDTH = 7,
+    parameter RT_INDEX_WIDTH = 8
 ) (
     clk,
     rst_n,
@@ -12,6 +13,8 @@ module iocb_write_tracker_entry #(
     alloc_nosnoop,
     alloc_poison,
     alloc_bidx,
+    alloc_opcode,
+    alloc_rt_index,
     line_done_valid,
     line_done_full,
     may_request,
@@ -29,6 +32,8 @@ module iocb_write_tracker_entry #(
     commit_valid,
     device_issue_valid,
     retire_valid,
+    atomic_done_valid,
+    atomic_done_resp,
     ack_taken,
     ack_sending,
     report_grant,
@@ -51,6 +56,9 @@ module iocb_write_tracker_entry #(
     request_allow_retry,
     granted,
     device_ready,
+    atomic_ready,
+    atomic,
+    rt_index,
     data_expected,
     answer_device,
     ack_pending,
@@ -78,6 +86,8 @@ module iocb_write_tracker_entry #(
   localparam [STATE_WIDTH-1:0] STATE_DEVICE_SENT = 4'd8;
   localparam [STATE_WIDTH-1:0] STATE_RETIRE = 4'd9;  // device write waiting for the retire port
   localparam [STATE_WIDTH-1:0] STATE_DRAIN = 4'd10;  // retired, reports or ack still pending
+  localparam [STATE_WIDTH-1:0] STATE_ATOMIC_WAIT = 4'd11;
+  localparam [STATE_WIDTH-1:0] STATE_ATOMIC_SENT = 4'd12;  // result comes to the read tracker
 
   localparam TICK_COUNT_WIDTH = 2;
   localparam [TICK_COUNT_WIDTH-1:0] TICKS_TO_TIMEOUT = 2'd2;  // third tick times out
@@ -92,6 +102,8 @@ module iocb_write_tracker_entry #(
   input wire alloc_nosnoop;
   input wire alloc_poison;
   input wire [B_INDEX_WIDTH-1:0] alloc_bidx;
+  input wire [IOCB_OPCODE_WIDTH-1:0] alloc_opcode;
+  input wire [RT_INDEX_WIDTH-1:0] alloc_rt_index;  // atomics only
   input wire line_done_valid;
   input wire line_done_full;
   input wire may_request;
@@ -109,6 +121,8 @@ module iocb_write_tracker_entry #(
   input wire commit_valid;
   input wire device_issue_valid;
   input wire retire_valid;
+  input wire atomic_done_valid;
+  input wire [IOCB_AXI_RESP_WIDTH-1:0] atomic_done_resp;
   input wire ack_taken;
   input wire ack_sending;  // acknowledgement waits in the output register
   input wire report_grant;
@@ -131,6 +145,9 @@ module iocb_write_tracker_entry #(
   output wire request_allow_retry;
   output wire granted;
   output wire device_ready;
+  output wire atomic_ready;
+  output wire [IOCB_OPCODE_WIDTH-1:0] atomic;  // zero for a write
+  output wire [RT_INDEX_WIDTH-1:0] rt_index;
   output wire data_expected;
   output wire answer_device;
   output wire ack_pending;
@@ -192,6 +209,10 @@ module iocb_write_tracker_entry #(
   reg [LINE_ADDR_WIDTH-1:0] line_reg;
   reg [IOCB_HOME_WIDTH-1:0] home_reg;
   reg [B_INDEX_WIDTH-1:0] bidx_reg;
+  reg [IOCB_OPCODE_WIDTH-1:0] atomic_reg;
+  reg [RT_INDEX_WIDTH-1:0] rt_index_reg;
+  wire alloc_atomic;
+  wire [STATE_WIDTH-1:0] filled_state;
 
   // ANSWERS
   wire waits_grant;
@@ -228,6 +249,11 @@ module iocb_write_tracker_entry #(
       err_poison_out_reg | err_completion_reg | err_timeout_reg | err_protocol_reg |
       err_protocol_data_reg;
 
+  assign alloc_atomic = alloc_opcode == IOCB_AXOP_ATOMIC_ADD ||
+      alloc_opcode == IOCB_AXOP_ATOMIC_SWAP || alloc_opcode == IOCB_AXOP_ATOMIC_CAS;
+  assign filled_state = device_reg ? STATE_DEVICE_WAIT :
+      (atomic_reg != {IOCB_OPCODE_WIDTH{1'b0}}) ? STATE_ATOMIC_WAIT : STATE_ASK;
+
   // NEXT STATE
   always @* begin
     state_next = state_reg;
@@ -237,7 +263,7 @@ module iocb_write_tracker_entry #(
     case (state_reg)
       STATE_FILL: begin
         if (line_done_valid) begin
-          state_next = device_reg ? STATE_DEVICE_WAIT : STATE_ASK;
+          state_next = filled_state;
         end
       end
       STATE_ASK: begin
@@ -292,6 +318,17 @@ module iocb_write_tracker_entry #(
           resp_next = mapped_resp(rsp_error);
         end
       end
+      STATE_ATOMIC_WAIT: begin
+        if (device_issue_valid) begin
+          state_next = STATE_ATOMIC_SENT;
+        end
+      end
+      STATE_ATOMIC_SENT: begin
+        if (atomic_done_valid) begin
+          state_next = STATE_RETIRE;
+          resp_next = atomic_done_resp;
+        end
+      end
       STATE_RETIRE: begin
         if (retire_valid) begin
           state_next = STATE_DRAIN;
@@ -308,7 +345,9 @@ module iocb_write_tracker_entry #(
     endcase
 
     if (alloc_valid) begin
-      state_next = line_done_valid ? STATE_ASK : STATE_FILL;
+      state_next = !line_done_valid ? STATE_FILL :
+          (alloc_rtype == IOCB_RTYPE_DEVICE) ? STATE_DEVICE_WAIT :
+          alloc_atomic ? STATE_ATOMIC_WAIT : STATE_ASK;
       grant_bad_next = 1'b0;
       resp_next = IOCB_RESP_OKAY;
     end
@@ -342,6 +381,7 @@ module iocb_write_tracker_entry #(
       nosnoop_reg <= 1'b0;
       noncoherent_reg <= 1'b0;
       aw_poison_reg <= 1'b0;
+      atomic_reg <= {IOCB_OPCODE_WIDTH{1'b0}};
       sent_own_data_reg <= 1'b0;
       sent_allow_retry_reg <= 1'b0;
       grant_bad_reg <= 1'b0;
@@ -379,6 +419,7 @@ module iocb_write_tracker_entry #(
         nosnoop_reg <= alloc_nosnoop;
         noncoherent_reg <= alloc_rtype == IOCB_RTYPE_NONCOHERENT;
         aw_poison_reg <= alloc_poison;
+        atomic_reg <= alloc_atomic ? alloc_opcode : {IOCB_OPCODE_WIDTH{1'b0}};
       end
 
       if (line_done_valid) begin
@@ -410,6 +451,7 @@ module iocb_write_tracker_entry #(
       line_reg <= alloc_line;
       home_reg <= alloc_home;
       bidx_reg <= alloc_bidx;
+      rt_index_reg <= alloc_rt_index;
     end
   end
 
@@ -428,6 +470,9 @@ module iocb_write_tracker_entry #(
   assign request_allow_retry = state_reg == STATE_ASK;
   assign granted = state_reg == STATE_GRANTED;
   assign device_ready = (state_reg == STATE_DEVICE_WAIT) & may_commit;
+  assign atomic_ready = (state_reg == STATE_ATOMIC_WAIT) & may_commit & may_request;
+  assign atomic = atomic_reg;
+  assign rt_index = rt_index_reg;
   assign data_expected = waits_grant_data;
   assign answer_device = take_completion;
   assign ack_pending = ack_pending_reg;

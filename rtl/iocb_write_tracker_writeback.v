@@ -1,7 +1,8 @@
 // Ownership buffer, byte mask and grant data RAMs with the write-back path.
 module iocb_write_tracker_writeback #(
     parameter ADDR_WIDTH = 48,
-    parameter WRITE_TRACKERS = 128
+    parameter WRITE_TRACKERS = 128,
+    parameter READ_TRACKERS = 256
 ) (
     clk,
     rst_n,
@@ -22,6 +23,8 @@ module iocb_write_tracker_writeback #(
     start_full,
     start_poison,
     start_device,
+    start_atomic,
+    start_rt_index,
     start_reserved,
     normal_space,
     reserved_space,
@@ -35,13 +38,16 @@ module iocb_write_tracker_writeback #(
     m_wb_data,
     m_wb_poison,
     m_wb_comp,
-    m_wb_reserved
+    m_wb_reserved,
+    m_wb_atomic,
+    m_wb_rt_index
 );
 
   `include "iocb_defs.vh"
 
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam BYTE_WIDTH = 8;
 
   // Three entries let a queue take one line per cycle while its space is
@@ -51,7 +57,7 @@ module iocb_write_tracker_writeback #(
   localparam [QUEUE_COUNT_WIDTH-1:0] QUEUE_LAST = QUEUE_DEPTH - 1;
 
   localparam ENTRY_WIDTH = IOCB_FAB_OPCODE_WIDTH + WT_INDEX_WIDTH + IOCB_HOME_WIDTH +
-      LINE_ADDR_WIDTH + IOCB_LINE_BYTES + IOCB_LINE_WIDTH + 2;
+      LINE_ADDR_WIDTH + IOCB_LINE_BYTES + IOCB_LINE_WIDTH + 2 + IOCB_OPCODE_WIDTH + RT_INDEX_WIDTH;
 
   input wire clk;
   input wire rst_n;
@@ -72,6 +78,8 @@ module iocb_write_tracker_writeback #(
   input wire start_full;
   input wire start_poison;
   input wire start_device;
+  input wire [IOCB_OPCODE_WIDTH-1:0] start_atomic;  // zero for a write-back
+  input wire [RT_INDEX_WIDTH-1:0] start_rt_index;
   input wire start_reserved;
   output wire normal_space;
   output wire reserved_space;
@@ -86,6 +94,8 @@ module iocb_write_tracker_writeback #(
   output wire m_wb_poison;
   output wire m_wb_comp;
   output wire m_wb_reserved;
+  output wire [IOCB_OPCODE_WIDTH-1:0] m_wb_atomic;
+  output wire [RT_INDEX_WIDTH-1:0] m_wb_rt_index;
 
   // RAMS
   wire [IOCB_LINE_WIDTH-1:0] obuf_data;
@@ -142,6 +152,8 @@ module iocb_write_tracker_writeback #(
   reg read_full_reg;
   reg read_poison_reg;
   reg read_device_reg;
+  reg [IOCB_OPCODE_WIDTH-1:0] read_atomic_reg;
+  reg [RT_INDEX_WIDTH-1:0] read_rt_index_reg;
   reg read_reserved_reg;
 
   always @(posedge clk) begin
@@ -161,14 +173,18 @@ module iocb_write_tracker_writeback #(
     read_full_reg <= start_full;
     read_poison_reg <= start_poison;
     read_device_reg <= start_device;
+    read_atomic_reg <= start_atomic;
+    read_rt_index_reg <= start_rt_index;
   end
 
   // MERGE
-  // Bytes outside the mask come from the grant data. A device write has no
-  // grant, so its unused bytes are sent as zero instead of stale data.
+  // Bytes outside the mask come from the grant data. A device write or an
+  // atomic has no grant, so its unused bytes are sent as zero instead of
+  // stale data.
   reg [IOCB_LINE_WIDTH-1:0] bit_mask;
   wire [IOCB_LINE_WIDTH-1:0] merged_data;
   wire [IOCB_FAB_OPCODE_WIDTH-1:0] read_opcode;
+  wire read_atomic;
   integer byte_index;
 
   always @* begin
@@ -178,8 +194,10 @@ module iocb_write_tracker_writeback #(
   end
 
   assign merged_data = (obuf_data & bit_mask) |
-      (grant_data & ~bit_mask & {IOCB_LINE_WIDTH{~read_device_reg}});
-  assign read_opcode = read_full_reg ? IOCB_DAT_WB_FULL : IOCB_DAT_WB_PARTIAL;
+      (grant_data & ~bit_mask & {IOCB_LINE_WIDTH{~read_device_reg & ~read_atomic}});
+  assign read_atomic = |read_atomic_reg;
+  assign read_opcode = read_atomic ? IOCB_DAT_ATOMIC :
+      read_full_reg ? IOCB_DAT_WB_FULL : IOCB_DAT_WB_PARTIAL;
 
   // OUTPUT QUEUES
   // Held write-backs have their own queue, so they never wait behind a
@@ -206,7 +224,9 @@ module iocb_write_tracker_writeback #(
     byte_mask,
     merged_data,
     read_poison_reg,
-    read_device_reg
+    read_device_reg,
+    read_atomic_reg,
+    read_rt_index_reg
   };
   assign normal_push = read_valid_reg & ~read_reserved_reg;
   assign reserved_push = read_valid_reg & read_reserved_reg;
@@ -268,7 +288,9 @@ module iocb_write_tracker_writeback #(
     m_wb_mask,
     m_wb_data,
     m_wb_poison,
-    m_wb_comp
+    m_wb_comp,
+    m_wb_atomic,
+    m_wb_rt_index
   } = out_entry;
 
 endmodule

@@ -32,6 +32,7 @@ module iocb_fabric_port_checker #(
     m_fab_dat_data,
     m_fab_dat_poison,
     m_fab_dat_comp,
+    m_fab_dat_atomic,
     m_fab_dat_credit,
     m_fab_rsp_valid,
     m_fab_rsp_opcode,
@@ -77,6 +78,8 @@ module iocb_fabric_port_checker #(
     s_wb_poison,
     s_wb_comp,
     s_wb_reserved,
+    s_wb_atomic,
+    s_wb_rt_index,
     s_ack_valid,
     s_ack_ready,
     s_ack_index,
@@ -164,6 +167,7 @@ module iocb_fabric_port_checker #(
   input logic [IOCB_LINE_WIDTH-1:0] m_fab_dat_data;
   input logic m_fab_dat_poison;
   input logic m_fab_dat_comp;
+  input logic [IOCB_OPCODE_WIDTH-1:0] m_fab_dat_atomic;
   input logic m_fab_dat_credit;
   input logic m_fab_rsp_valid;
   input logic [IOCB_FAB_OPCODE_WIDTH-1:0] m_fab_rsp_opcode;
@@ -209,6 +213,8 @@ module iocb_fabric_port_checker #(
   input logic s_wb_poison;
   input logic s_wb_comp;
   input logic s_wb_reserved;
+  input logic [IOCB_OPCODE_WIDTH-1:0] s_wb_atomic;
+  input logic [$clog2(READ_TRACKERS)-1:0] s_wb_rt_index;
   input logic s_ack_valid;
   input logic s_ack_ready;
   input logic [WT_INDEX_WIDTH-1:0] s_ack_index;
@@ -285,6 +291,7 @@ module iocb_fabric_port_checker #(
   localparam int AWAIT_GRANT_DATA = 2;
   localparam int AWAIT_COMPLETION = 3;
   localparam int AWAIT_READ_DATA = 4;
+  localparam int AWAIT_ATOMIC_RESULT = 5;
 
   int write_await[WRITE_TRACKERS];
   logic write_may_retry[WRITE_TRACKERS];
@@ -348,7 +355,8 @@ module iocb_fabric_port_checker #(
     end
 
     dat_answer = (s_fab_dat_opcode == IOCB_DAT_GRANT_DATA && dat_await == AWAIT_GRANT_DATA)
-        || (s_fab_dat_opcode == IOCB_DAT_READ_DATA && dat_await == AWAIT_READ_DATA);
+        || (s_fab_dat_opcode == IOCB_DAT_READ_DATA && dat_await == AWAIT_READ_DATA)
+        || (s_fab_dat_opcode == IOCB_DAT_ATOMIC_RESULT && dat_await == AWAIT_ATOMIC_RESULT);
     rsp_answer = (s_fab_rsp_opcode == IOCB_RSP_GRANT && rsp_await == AWAIT_GRANT)
         || (s_fab_rsp_opcode == IOCB_RSP_COMPLETION && rsp_await == AWAIT_COMPLETION)
         || (s_fab_rsp_opcode == IOCB_RSP_RETRY && rsp_may_retry
@@ -390,6 +398,10 @@ module iocb_fabric_port_checker #(
           && (s_wb_opcode == IOCB_DAT_WB_FULL || s_wb_opcode == IOCB_DAT_WB_PARTIAL)) begin
         write_await[int'(s_wb_index)] <= AWAIT_COMPLETION;
         write_may_retry[int'(s_wb_index)] <= 1'b0;
+      end
+      if (wb_take && s_wb_atomic != '0) begin
+        read_await[int'(s_wb_rt_index)] <= AWAIT_ATOMIC_RESULT;
+        read_may_retry[int'(s_wb_rt_index)] <= 1'b0;
       end
       if (wreq_send) begin
         write_await[int'(s_wreq_index)] <= s_wreq_opcode == IOCB_REQ_OWN_NODATA ? AWAIT_GRANT
@@ -640,9 +652,15 @@ module iocb_fabric_port_checker #(
   data_sent :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wb_take |=> m_fab_dat_valid
-      && m_fab_dat_txn == IOCB_TXN_WIDTH'($past(
+      && m_fab_dat_txn == ($past(
+      s_wb_atomic
+  ) != '0 ? (IOCB_TXN_WIDTH'($past(
+      s_wb_rt_index
+  )) | (IOCB_TXN_WIDTH'(1) << IOCB_TXN_READ_BIT)) : IOCB_TXN_WIDTH'($past(
       s_wb_index
-  )) && m_fab_dat_opcode == $past(
+  ))) && m_fab_dat_atomic == $past(
+      s_wb_atomic
+  ) && m_fab_dat_opcode == $past(
       s_wb_opcode
   ) && m_fab_dat_home == $past(
       s_wb_home
@@ -1002,6 +1020,7 @@ bind iocb_fabric_port iocb_fabric_port_checker #(
     .m_fab_dat_data(m_fab_dat_data),
     .m_fab_dat_poison(m_fab_dat_poison),
     .m_fab_dat_comp(m_fab_dat_comp),
+    .m_fab_dat_atomic(m_fab_dat_atomic),
     .m_fab_dat_credit(m_fab_dat_credit),
     .m_fab_rsp_valid(m_fab_rsp_valid),
     .m_fab_rsp_opcode(m_fab_rsp_opcode),
@@ -1047,6 +1066,8 @@ bind iocb_fabric_port iocb_fabric_port_checker #(
     .s_wb_poison(s_wb_poison),
     .s_wb_comp(s_wb_comp),
     .s_wb_reserved(s_wb_reserved),
+    .s_wb_atomic(s_wb_atomic),
+    .s_wb_rt_index(s_wb_rt_index),
     .s_ack_valid(s_ack_valid),
     .s_ack_ready(s_ack_ready),
     .s_ack_index(s_ack_index),

@@ -20,6 +20,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
+    "atomic_rtl_smoke": begin iocb_test_atomic_rtl_smoke test = new(env); return test; end
     default: return null;
   endcase
 endfunction

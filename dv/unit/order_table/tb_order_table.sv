@@ -38,6 +38,7 @@ module tb_order_table #(
   logic s_wline_poison;
   logic s_wline_nosnoop;
   logic [IOCB_OPCODE_WIDTH-1:0] s_wline_opcode;
+  logic [R_INDEX_WIDTH-1:0] s_wline_rbidx;
   logic [IOCB_RTYPE_WIDTH-1:0] s_wline_rtype;
   logic [LINE_ADDR_WIDTH-1:0] s_wline_line;
   logic [IOCB_STAMP_WIDTH-1:0] s_wline_stamp;
@@ -66,6 +67,7 @@ module tb_order_table #(
   logic wt_alloc_nosnoop;
   logic wt_alloc_poison;
   logic [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
+  logic [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
   logic bar_alloc_valid;
   logic [B_INDEX_WIDTH-1:0] bar_alloc_bidx;
   logic bar_bdone_valid;
@@ -80,6 +82,7 @@ module tb_order_table #(
   logic rt_alloc_relaxed;
   logic [IOCB_LINE_BYTES-1:0] rt_alloc_mask;
   logic [R_INDEX_WIDTH-1:0] rt_alloc_rbidx;
+  logic [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;
   logic [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
   logic [WRITE_TRACKERS-1:0] wt_busy;
   logic wt_retire_valid;
@@ -119,6 +122,7 @@ module tb_order_table #(
       .s_wline_line(s_wline_line),
       .s_wline_stamp(s_wline_stamp),
       .s_wline_bidx(s_wline_bidx),
+      .s_wline_rbidx(s_wline_rbidx),
       .s_wline_index(s_wline_index),
       .s_rline_valid(s_rline_valid),
       .s_rline_ready(s_rline_ready),
@@ -143,6 +147,7 @@ module tb_order_table #(
       .wt_alloc_nosnoop(wt_alloc_nosnoop),
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
+      .wt_alloc_rt_index(wt_alloc_rt_index),
       .bar_alloc_valid(bar_alloc_valid),
       .bar_alloc_bidx(bar_alloc_bidx),
       .bar_bdone_valid(bar_bdone_valid),
@@ -157,6 +162,7 @@ module tb_order_table #(
       .rt_alloc_relaxed(rt_alloc_relaxed),
       .rt_alloc_mask(rt_alloc_mask),
       .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_alloc_wt_index(rt_alloc_wt_index),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),
@@ -234,6 +240,7 @@ module tb_order_table #(
   longint write_transfers;
   longint read_transfers;
   longint retires;
+  longint atomic_reads;
   longint chained_retires;
   longint barriers_done;
   longint bypass_reads;
@@ -441,11 +448,13 @@ module tb_order_table #(
   // a device write behind an older device read.
   task automatic check_ready();
     bit barrier;
+    bit atomic;
     bit device_hold;
     bit expect_ready;
     expect_true(s_rline_ready === rt_free_valid, "read line ready differs from a free read tracker");
     if (s_wline_valid) begin
       barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
+      atomic = is_atomic(s_wline_opcode);
       device_hold = 1'b0;
       if (!barrier && s_wline_rtype == IOCB_RTYPE_DEVICE) begin
         foreach (reads_waiting[position]) begin
@@ -456,8 +465,11 @@ module tb_order_table #(
           device_hold = 1'b1;
         end
       end
+      // An atomic also takes the free read tracker, so a read in the link
+      // stage holds it back.
       expect_ready = barrier ? !(barriers_waiting.size() > 0 && !bar_alloc_valid) :
-          (wt_free_valid && !device_hold && barriers_waiting.size() == 0);
+          (wt_free_valid && !device_hold && barriers_waiting.size() == 0 &&
+           (!atomic || (rt_free_valid && reads_waiting.size() == 0)));
       expect_true(s_wline_ready === expect_ready, "write line ready differs from the expected");
     end
   endtask
@@ -518,6 +530,39 @@ module tb_order_table #(
     barriers_active.push_back(barrier);
   endtask
 
+  function automatic bit is_atomic(logic [IOCB_OPCODE_WIDTH-1:0] opcode);
+    return opcode == IOCB_AXOP_ATOMIC_ADD || opcode == IOCB_AXOP_ATOMIC_SWAP ||
+        opcode == IOCB_AXOP_ATOMIC_CAS;
+  endfunction
+
+  // The read tracker of an atomic is allocated with its write and is never
+  // ordered, so it is kept out of the model's reads.
+  task automatic take_atomic_read(write_record write);
+    read_record read;
+    int index;
+    index = int'(rt_free_index);
+    expect_true(rt_free_valid && rt_alloc_valid === 1'b1 && rt_alloc_index === rt_free_index &&
+                tracker_read[index] == null && wt_alloc_rt_index === rt_free_index &&
+                rt_alloc_wt_index === wt_free_index, "atomic without its read tracker");
+    expect_true(rt_alloc_line === s_wline_line && rt_alloc_opcode === s_wline_opcode &&
+                rt_alloc_relaxed === 1'b1 && rt_alloc_rbidx === s_wline_rbidx,
+                "atomic read tracker fields differ from the line");
+    read = new();
+    read.serial = next_serial++;
+    read.index = index;
+    read.source = write.source;
+    read.id = write.id;
+    read.tag = write.tag;
+    read.relaxed = 1'b1;
+    read.line = write.line;
+    read.stamp = write.stamp;
+    read.transfer_cycle = cycle;
+    read.alloc_cycle = cycle;
+    read.free_cycle = -1;
+    tracker_read[index] = read;
+    atomic_reads++;
+  endtask
+
   task automatic take_write_line();
     burst_item burst;
     write_record write;
@@ -560,6 +605,7 @@ module tb_order_table #(
       burst.writes.push_back(write);
       tracker_write[index] = write;
       wt_line_flat[index*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= write.line[LINE_ADDR_WIDTH-1:0];
+      if (is_atomic(s_wline_opcode)) take_atomic_read(write);
       if (burst.rtype == IOCB_RTYPE_DEVICE) check_device_order(burst.stamp);
     end
     burst.handed++;
@@ -829,6 +875,7 @@ module tb_order_table #(
         s_wline_line <= line[LINE_ADDR_WIDTH-1:0];
         s_wline_stamp <= burst.stamp[IOCB_STAMP_WIDTH-1:0];
         s_wline_bidx <= burst.buffer_index[B_INDEX_WIDTH-1:0];
+        s_wline_rbidx <= burst.buffer_index[R_INDEX_WIDTH-1:0];
       end
     end
 
@@ -876,7 +923,7 @@ module tb_order_table #(
     if (write_take) take_write_line();
     else expect_true(!wt_alloc_valid, "write allocation without a write line");
     if (read_take) take_read_line();
-    if (rt_alloc_valid) take_read_alloc();
+    if (rt_alloc_valid && !(write_take && is_atomic(s_wline_opcode))) take_read_alloc();
     if (wt_retire_valid) take_retire();
     raise_busy();
     release_reads();
@@ -1575,9 +1622,9 @@ module tb_order_table #(
     endcase
 
     if (errors == 0) begin
-      $display("writes %0d reads %0d retires %0d chained %0d barriers %0d same-cycle reads %0d",
+      $display("writes %0d reads %0d retires %0d chained %0d barriers %0d same-cycle reads %0d atomics %0d",
                write_transfers, read_transfers, retires, chained_retires, barriers_done,
-               bypass_reads);
+               bypass_reads, atomic_reads);
       $display("PASS order_table %s, %0d checks in %0d cycles", test, checks, cycle);
     end else begin
       $display("FAIL order_table %s, %0d errors", test, errors);

@@ -87,6 +87,10 @@ module tb_write_tracker #(
   logic [WT_INDEX_WIDTH-1:0] wt_alloc_index;
   logic [LINE_ADDR_WIDTH-1:0] wt_alloc_line;
   logic [IOCB_OPCODE_WIDTH-1:0] wt_alloc_opcode;
+  logic [$clog2(READ_TRACKERS)-1:0] wt_bdone_rt_index;
+  logic s_atomic_done_ready;
+  logic [IOCB_OPCODE_WIDTH-1:0] m_wb_atomic;
+  logic [$clog2(READ_TRACKERS)-1:0] m_wb_rt_index;
   logic [IOCB_RTYPE_WIDTH-1:0] wt_alloc_rtype;
   logic wt_alloc_nosnoop;
   logic wt_alloc_poison;
@@ -179,6 +183,7 @@ module tb_write_tracker #(
       .wt_alloc_nosnoop(wt_alloc_nosnoop),
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
+      .wt_alloc_rt_index('0),
       .obuf_write_valid(obuf_write_valid),
       .obuf_write_index(obuf_write_index),
       .obuf_write_data(obuf_write_data),
@@ -211,6 +216,11 @@ module tb_write_tracker #(
       .wt_bdone_valid(wt_bdone_valid),
       .wt_bdone_bidx(wt_bdone_bidx),
       .wt_bdone_resp(wt_bdone_resp),
+      .wt_bdone_rt_index(wt_bdone_rt_index),
+      .s_atomic_done_valid(1'b0),
+      .s_atomic_done_ready(s_atomic_done_ready),
+      .s_atomic_done_index('0),
+      .s_atomic_done_resp('0),
       .m_wreq_valid(m_wreq_valid),
       .m_wreq_ready(m_wreq_ready),
       .m_wreq_opcode(m_wreq_opcode),
@@ -230,6 +240,8 @@ module tb_write_tracker #(
       .m_wb_poison(m_wb_poison),
       .m_wb_comp(m_wb_comp),
       .m_wb_reserved(m_wb_reserved),
+      .m_wb_atomic(m_wb_atomic),
+      .m_wb_rt_index(m_wb_rt_index),
       .m_ack_valid(m_ack_valid),
       .m_ack_ready(m_ack_ready),
       .m_ack_index(m_ack_index),
