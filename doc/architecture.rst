@@ -62,9 +62,6 @@ Units
      - none
      - APB slave and register file
 
-Far atomics are not built. The front end accepts the atomic opcodes on AW,
-the write tracker ignores the opcode, and ``m_fab_dat_atomic`` is tied to
-zero.
 
 Pipelines
 ---------
@@ -240,6 +237,54 @@ The APB slave has ``s_apb_pready`` low in reset and high from the first cycle
 after it. ``s_apb_prdata`` and ``s_apb_pslverr`` are registered from the
 address held in the setup phase. ``int_clear`` and ``log_clear`` pulse in the
 access phase, and register writes take effect in the next cycle.
+
+Far atomics
+~~~~~~~~~~~
+
+An atomic is a write line operation that also takes a read tracker. Most of
+its path is shared with writes and reads:
+
+* The AW channel checks the form and the device region at the queue head. A
+  good atomic sends its B record, then its R record (through the R record
+  port that AR also uses, AW first), and its line one cycle after the R
+  record, so that the reorder unit already holds the burst when the line is
+  linked to it.
+* Its W beat is written over the operand bytes whatever the strobes, and
+  ``line_done`` carries the operand mask (S bytes, or 2S for
+  compare-and-swap).
+* The ordering table links it as a write and takes the read free list head
+  in the same transfer cycle (``rt_alloc`` with the atomic's fields,
+  ``wt_alloc_rt_index`` and ``rt_alloc_wt_index`` for the pair). It is
+  ready only while no read is in the link stage.
+* The write tracker holds it in ``STATE_ATOMIC_WAIT`` until it may request
+  and may commit, picks one such atomic per cycle into the device issue slot,
+  and sends it through the normal write-back queue as an ATOMIC message on
+  unreserved credits. The data outside the mask is zero, as for a device
+  write.
+* The fabric port sends it on the read tracker's transaction ID and records
+  that the tracker waits for ATOMIC_RESULT with no retry allowed.
+* The read tracker starts its timeout at the write-back handshake
+  (``atomic_sent``), writes ATOMIC_RESULT into the read data RAM, and queues
+  the result or timeout for the write tracker on ``atomic_done``. That result
+  shares the device completion register and takes the retire port in a cycle
+  without a commit.
+* ``wt_bdone`` carries the read tracker index into the B table. At the AXI B
+  handshake the front end pulses ``bsent`` for that tracker, and only then is
+  the line ``rt_ready`` for its R beat.
+
+The watch compare for the bridge's own commits also takes the line of every
+ATOMIC message, one cycle after the handshake.
+
+A locally completed atomic has no trackers. Its R record is held in the AW
+channel until the B handshake of its own B, so the AW channel waits behind it
+for that time.
+
+Two rules keep reads and atomics from starving each other. The AW channel
+holds an atomic line while the AR channel is inside a burst (``partial``),
+and the AR channel holds the first line of its next burst while an atomic is
+waiting (``atomic_waiting``). An atomic waits at the AW head for older AR
+bursts of its ID, and a read waits for older AW bursts of its ID including
+their R records, so R records of one ID arrive in order of acceptance.
 
 RAMs
 ----

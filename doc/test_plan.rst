@@ -134,6 +134,12 @@ Tests
        snoop_engine_random_stall_*
      - hold, release, miss, marks, commit in the decision cycle, parking,
        response stalls, reset with parked snoops
+   * - far atomics, bring-up
+     - top_atomic_rtl_smoke_small, _mid
+     - every opcode at every legal size, the old value on R after the B
+       handshake, the home's memory after the operation, four IDs in flight,
+       a broken form and an unmapped atomic. The test checks B and R itself
+       because the reference model does not predict atomics yet.
 
 Corner cases of the requirements
 --------------------------------
