@@ -245,10 +245,11 @@ An atomic is a write line operation that also takes a read tracker. Most of
 its path is shared with writes and reads:
 
 * The AW channel checks the form and the device region at the queue head. A
-  good atomic sends its B record, then its R record (through the R record
-  port that AR also uses, AW first), and its line one cycle after the R
-  record, so that the reorder unit already holds the burst when the line is
-  linked to it.
+  good atomic sends its B record, then its R record, and its line one cycle
+  after the R record, so that the reorder unit already holds the burst when
+  the line is linked to it. The R record port is shared with AR. An atomic
+  record goes first unless an AR record is already waiting there, and it
+  always describes one INCR beat of size S.
 * Its W beat is written over the operand bytes whatever the strobes, and
   ``line_done`` carries the operand mask (S bytes, or 2S for
   compare-and-swap).
@@ -279,10 +280,12 @@ A locally completed atomic has no trackers. Its R record is held in the AW
 channel until the B handshake of its own B, so the AW channel waits behind it
 for that time.
 
-Two rules keep reads and atomics from starving each other. The AW channel
-holds an atomic line while the AR channel is inside a burst (``partial``),
-and the AR channel holds the first line of its next burst while an atomic is
-waiting (``atomic_waiting``). An atomic waits at the AW head for older AR
+Two rules keep reads and atomics from starving each other. The front end
+raises ``wline_hold`` while the AR channel is inside a burst, and the ordering
+table then does not take an atomic. It raises ``rline_hold`` while an atomic
+waits and the AR channel is between bursts, and the ordering table then does
+not take the first line of the next read burst. Both act on ready, so a line
+once offered stays valid. An atomic waits at the AW head for older AR
 bursts of its ID, and a read waits for older AW bursts of its ID including
 their R records, so R records of one ID arrive in order of acceptance.
 

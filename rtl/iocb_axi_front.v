@@ -69,6 +69,7 @@ module iocb_axi_front #(
     m_wline_bidx,
     m_wline_index,
     m_wline_rbidx,
+    m_wline_hold,
     m_rline_valid,
     m_rline_ready,
     m_rline_id,
@@ -82,6 +83,7 @@ module iocb_axi_front #(
     m_rline_mask,
     m_rline_stamp,
     m_rline_rbidx,
+    m_rline_hold,
     m_bburst_valid,
     m_bburst_ready,
     m_bburst_id,
@@ -200,6 +202,7 @@ module iocb_axi_front #(
   output wire [B_INDEX_WIDTH-1:0] m_wline_bidx;
   input wire [WT_INDEX_WIDTH-1:0] m_wline_index;
   output wire [R_INDEX_WIDTH-1:0] m_wline_rbidx;
+  output wire m_wline_hold;  // an atomic line may not be taken
   output wire m_rline_valid;
   input wire m_rline_ready;
   output wire [ID_WIDTH-1:0] m_rline_id;
@@ -213,6 +216,7 @@ module iocb_axi_front #(
   output wire [IOCB_LINE_BYTES-1:0] m_rline_mask;
   output wire [IOCB_STAMP_WIDTH-1:0] m_rline_stamp;
   output wire [R_INDEX_WIDTH-1:0] m_rline_rbidx;
+  output wire m_rline_hold;  // the read line may not be taken
   output wire m_bburst_valid;
   input wire m_bburst_ready;
   output wire [ID_WIDTH-1:0] m_bburst_id;
@@ -331,7 +335,7 @@ module iocb_axi_front #(
   wire [IOCB_PAGE_OFFSET-1:0] aw_burst_addr;
   wire [IOCB_AXI_LEN_WIDTH-1:0] aw_burst_len;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_burst_size;
-  wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_type;
+  wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_unused;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_line_span;
   wire aw_partial_unused;
   wire aw_rrecord_valid;
@@ -412,9 +416,7 @@ module iocb_axi_front #(
       .m_line_beats(aw_line_beats),
       .m_line_rbidx(m_wline_rbidx),
       .m_line_span(aw_line_span),
-      .read_partial(ar_partial),
       .partial(aw_partial_unused),
-      .hold_first(1'b0),
       .atomic_waiting(atomic_waiting),
       .m_rrecord_valid(aw_rrecord_valid),
       .m_rrecord_ready(aw_rrecord_ready),
@@ -428,7 +430,7 @@ module iocb_axi_front #(
       .m_burst_addr(aw_burst_addr),
       .m_burst_len(aw_burst_len),
       .m_burst_size(aw_burst_size),
-      .m_burst_burst(aw_burst_type),
+      .m_burst_burst(aw_burst_unused),
       .m_burst_lines(m_bburst_lines),
       .m_burst_resp(m_bburst_resp),
       .m_burst_atomic(m_bburst_atomic),
@@ -504,9 +506,7 @@ module iocb_axi_front #(
       .m_line_beats(ar_beats_unused),
       .m_line_rbidx(ar_rbidx_unused),
       .m_line_span(ar_span_unused),
-      .read_partial(1'b0),
       .partial(ar_partial),
-      .hold_first(atomic_waiting),
       .atomic_waiting(ar_atomic_waiting_unused),
       .m_rrecord_valid(ar_rrecord_unused),
       .m_rrecord_ready(1'b0),
@@ -534,19 +534,46 @@ module iocb_axi_front #(
       .err_tag(ar_err_tag)
   );
 
+  // ATOMIC AND READ ALLOCATION
+  // An atomic is not taken while a read burst is part way through its
+  // allocation, and a read burst does not start while an atomic waits, so a
+  // stream of reads cannot keep an atomic out for good. Both act on ready,
+  // so an offered line stays valid.
+  assign m_wline_hold = ar_partial;
+  assign m_rline_hold = atomic_waiting && !ar_partial;
+
   // R RECORDS
-  // The R record of an atomic goes first. Records of one ID never meet here,
-  // because each channel waits at its head for the older bursts of the ID.
-  assign aw_rrecord_ready = m_rburst_ready;
-  assign ar_burst_ready = m_rburst_ready && !aw_rrecord_valid;
-  assign m_rburst_valid = aw_rrecord_valid || ar_burst_valid;
-  assign m_rburst_id = aw_rrecord_valid ? m_bburst_id : ar_burst_id;
-  assign m_rburst_addr = aw_rrecord_valid ? aw_burst_addr : ar_burst_addr;
-  assign m_rburst_len = aw_rrecord_valid ? aw_burst_len : ar_burst_len;
-  assign m_rburst_size = aw_rrecord_valid ? aw_burst_size : ar_burst_size;
-  assign m_rburst_burst = aw_rrecord_valid ? aw_burst_type : ar_burst_type;
-  assign m_rburst_lines = aw_rrecord_valid ? aw_rrecord_lines : ar_burst_lines;
-  assign m_rburst_resp = aw_rrecord_valid ? aw_rrecord_resp : ar_burst_resp;
+  // The R record of an atomic goes first unless an AR record is already
+  // waiting at the port, which keeps an offered record stable. Records of one
+  // ID never meet here, because each channel waits at its head for the older
+  // bursts of the ID. An atomic record is always one INCR beat, whatever its
+  // AW asked for, and a refused one carries size 0 since its data is zero.
+  reg ar_record_offered_reg;
+  wire ar_record_select;
+  wire aw_rrecord_select;
+
+  assign ar_record_select = ar_burst_valid && (!aw_rrecord_valid || ar_record_offered_reg);
+  assign aw_rrecord_select = aw_rrecord_valid && !ar_record_select;
+  assign aw_rrecord_ready = m_rburst_ready && aw_rrecord_select;
+  assign ar_burst_ready = m_rburst_ready && ar_record_select;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_record_offered_reg <= 1'b0;
+    end else begin
+      ar_record_offered_reg <= ar_record_select && !m_rburst_ready;
+    end
+  end
+
+  assign m_rburst_valid = aw_rrecord_select || ar_record_select;
+  assign m_rburst_id = aw_rrecord_select ? m_bburst_id : ar_burst_id;
+  assign m_rburst_addr = aw_rrecord_select ? aw_burst_addr : ar_burst_addr;
+  assign m_rburst_len = aw_rrecord_select ? {IOCB_AXI_LEN_WIDTH{1'b0}} : ar_burst_len;
+  assign m_rburst_size = !aw_rrecord_select ? ar_burst_size :
+      (aw_rrecord_resp == IOCB_RESP_OKAY) ? aw_burst_size : {IOCB_AXI_SIZE_WIDTH{1'b0}};
+  assign m_rburst_burst = aw_rrecord_select ? IOCB_BURST_INCR : ar_burst_type;
+  assign m_rburst_lines = aw_rrecord_select ? aw_rrecord_lines : ar_burst_lines;
+  assign m_rburst_resp = aw_rrecord_select ? aw_rrecord_resp : ar_burst_resp;
 
   // LOCAL ERROR EVENTS
   assign ar_err_taken = ar_err_valid && !aw_err_valid;

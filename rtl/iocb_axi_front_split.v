@@ -47,9 +47,7 @@ module iocb_axi_front_split #(
     m_line_beats,
     m_line_rbidx,
     m_line_span,
-    read_partial,
     partial,
-    hold_first,
     atomic_waiting,
     m_rrecord_valid,
     m_rrecord_ready,
@@ -150,9 +148,7 @@ module iocb_axi_front_split #(
   output wire [IOCB_AXI_SIZE_WIDTH-1:0] m_line_span;  // operand bytes of an atomic, as a size
 
   // ATOMICS
-  input wire read_partial;  // the read channel is inside a burst
-  output wire partial;
-  input wire hold_first;  // keep the next burst's first line back
+  output wire partial;  // some lines of the active burst have left
   output wire atomic_waiting;
   output wire m_rrecord_valid;
   input wire m_rrecord_ready;
@@ -660,13 +656,10 @@ module iocb_axi_front_split #(
                           slot0_reg[IOCB_STAMP_WIDTH-1:0], stamp_reg};
 
   // OUTPUTS
-  // A read burst does not start while an atomic waits for a read tracker, so
-  // that a stream of reads cannot keep the atomic out for good. The line of
-  // an atomic leaves a cycle after its R record, because the reorder unit
-  // links a line only to a burst already in its table.
+  // The line of an atomic leaves a cycle after its R record, because the
+  // reorder unit links a line only to a burst already in its table.
   assign m_line_valid = line_valid_reg && !device_wait_reg &&
-      (!record_valid_reg || m_burst_ready) && drop_ready && !(hold_first && !partial_reg) &&
-      (!atomic_reg || (!rrecord_valid_reg && !read_partial));
+      (!record_valid_reg || m_burst_ready) && drop_ready && (!atomic_reg || !rrecord_valid_reg);
   assign line_fire = m_line_valid && m_line_ready;
   assign m_line_id = id_reg;
   assign m_line_tag = user_reg[IOCB_AXUSER_TAG_LSB+:IOCB_TAG_WIDTH];

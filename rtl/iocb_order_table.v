@@ -23,6 +23,7 @@ module iocb_order_table #(
     s_wline_stamp,
     s_wline_bidx,
     s_wline_rbidx,
+    s_wline_hold,
     s_wline_index,
     s_rline_valid,
     s_rline_ready,
@@ -37,6 +38,7 @@ module iocb_order_table #(
     s_rline_mask,
     s_rline_stamp,
     s_rline_rbidx,
+    s_rline_hold,
     wt_free_valid,
     wt_free_index,
     wt_alloc_valid,
@@ -104,6 +106,7 @@ module iocb_order_table #(
   input wire [IOCB_STAMP_WIDTH-1:0] s_wline_stamp;
   input wire [B_INDEX_WIDTH-1:0] s_wline_bidx;
   input wire [R_INDEX_WIDTH-1:0] s_wline_rbidx;  // atomics only
+  input wire s_wline_hold;  // an atomic may not be taken
   output wire [WT_INDEX_WIDTH-1:0] s_wline_index;
   input wire s_rline_valid;
   output wire s_rline_ready;
@@ -118,6 +121,7 @@ module iocb_order_table #(
   input wire [IOCB_LINE_BYTES-1:0] s_rline_mask;
   input wire [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;
   input wire [R_INDEX_WIDTH-1:0] s_rline_rbidx;
+  input wire s_rline_hold;
   input wire wt_free_valid;
   input wire [WT_INDEX_WIDTH-1:0] wt_free_index;
   output wire wt_alloc_valid;
@@ -237,7 +241,7 @@ module iocb_order_table #(
   assign write_is_atomic = s_wline_opcode == IOCB_AXOP_ATOMIC_ADD ||
       s_wline_opcode == IOCB_AXOP_ATOMIC_SWAP || s_wline_opcode == IOCB_AXOP_ATOMIC_CAS;
   assign read_is_device = s_rline_rtype == IOCB_RTYPE_DEVICE;
-  assign read_take = s_rline_valid && rt_free_valid;
+  assign read_take = s_rline_valid && s_rline_ready;
   assign barrier_in_link = link_write_valid_reg && link_write_barrier_reg;
   assign barrier_waiting = barrier_in_link &&
       (write_pending_reg || barrier_count_reg == BARRIERS_FULL);
@@ -258,8 +262,8 @@ module iocb_order_table #(
   // away from the middle of a read burst.
   assign s_wline_ready = write_is_barrier ? !barrier_waiting :
       (wt_free_valid && !barrier_in_link && !device_hold &&
-       (!write_is_atomic || (rt_free_valid && !read_link_valid_reg)));
-  assign s_rline_ready = rt_free_valid;
+       (!write_is_atomic || (rt_free_valid && !read_link_valid_reg && !s_wline_hold)));
+  assign s_rline_ready = rt_free_valid && !s_rline_hold;
   assign write_take = s_wline_valid && s_wline_ready;
   assign write_alloc = write_take && !write_is_barrier;
   assign atomic_alloc = write_take && write_is_atomic;

@@ -296,6 +296,7 @@ module iocb_top #(
   wire [IOCB_STAMP_WIDTH-1:0] wline_stamp;
   wire [B_INDEX_WIDTH-1:0] wline_bidx;
   wire [R_INDEX_WIDTH-1:0] wline_rbidx;
+  wire wline_hold;
   wire [WT_INDEX_WIDTH-1:0] wline_index;
 
   // READ LINE OPERATIONS
@@ -312,6 +313,7 @@ module iocb_top #(
   wire [IOCB_LINE_BYTES-1:0] rline_mask;
   wire [IOCB_STAMP_WIDTH-1:0] rline_stamp;
   wire [R_INDEX_WIDTH-1:0] rline_rbidx;
+  wire rline_hold;
 
   // BURST RECORDS
   wire bburst_valid;
@@ -635,6 +637,7 @@ module iocb_top #(
       .m_wline_bidx(wline_bidx),
       .m_wline_index(wline_index),
       .m_wline_rbidx(wline_rbidx),
+      .m_wline_hold(wline_hold),
       .m_rline_valid(rline_valid),
       .m_rline_ready(rline_ready),
       .m_rline_id(rline_id),
@@ -648,6 +651,7 @@ module iocb_top #(
       .m_rline_mask(rline_mask),
       .m_rline_stamp(rline_stamp),
       .m_rline_rbidx(rline_rbidx),
+      .m_rline_hold(rline_hold),
       .m_bburst_valid(bburst_valid),
       .m_bburst_ready(bburst_ready),
       .m_bburst_id(bburst_id),
@@ -731,6 +735,7 @@ module iocb_top #(
       .s_wline_stamp(wline_stamp),
       .s_wline_bidx(wline_bidx),
       .s_wline_rbidx(wline_rbidx),
+      .s_wline_hold(wline_hold),
       .s_wline_index(wline_index),
       .s_rline_valid(rline_valid),
       .s_rline_ready(rline_ready),
@@ -745,6 +750,7 @@ module iocb_top #(
       .s_rline_mask(rline_mask),
       .s_rline_stamp(rline_stamp),
       .s_rline_rbidx(rline_rbidx),
+      .s_rline_hold(rline_hold),
       .wt_free_valid(wt_free_valid),
       .wt_free_index(wt_free_index),
       .wt_alloc_valid(wt_alloc_valid),

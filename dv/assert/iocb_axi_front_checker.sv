@@ -48,7 +48,7 @@ module iocb_axi_front_checker #(
     input logic [                       6:0] m_rburst_lines,
     input logic [                       1:0] m_rburst_resp,
     input logic [         R_INDEX_WIDTH-1:0] m_rburst_index,
-    input logic                              aw_rrecord_valid,
+    input logic                              aw_rrecord_select,
     input logic                              m_obuf_write_valid,
     input logic [$clog2(WRITE_TRACKERS)-1:0] m_obuf_write_index,
     input logic                              m_line_done_valid,
@@ -79,7 +79,7 @@ module iocb_axi_front_checker #(
   assign rline_fire  = m_rline_valid && m_rline_ready;
   assign bburst_fire = m_bburst_valid && m_bburst_ready;
   // R records of atomics come from AW and have no read line.
-  assign rburst_fire = m_rburst_valid && m_rburst_ready && !aw_rrecord_valid;
+  assign rburst_fire = m_rburst_valid && m_rburst_ready && !aw_rrecord_select;
 
   initial begin
     reset_seen = 1'b0;
@@ -375,7 +375,7 @@ bind iocb_axi_front iocb_axi_front_checker #(
     .m_rburst_lines(m_rburst_lines),
     .m_rburst_resp(m_rburst_resp),
     .m_rburst_index(m_rburst_index),
-    .aw_rrecord_valid(aw_rrecord_valid),
+    .aw_rrecord_select(aw_rrecord_select),
     .m_obuf_write_valid(m_obuf_write_valid),
     .m_obuf_write_index(m_obuf_write_index),
     .m_line_done_valid(m_line_done_valid),

@@ -100,14 +100,15 @@ class iocb_test_atomic_rtl_smoke extends iocb_test;
     return item;
   endfunction
 
-  function iocb_atomic_case broken_case(int id, bit [41:0] line, int offset, int size, bit [1:0] resp);
+  function iocb_atomic_case broken_case(int id, bit [41:0] line, int offset, int size, bit [1:0] resp,
+                                       int len = 0);
     iocb_atomic_case item = new();
     item.line = line;
     item.offset = offset;
     item.operand_bytes = 1 << size;
     item.resp = resp;
     item.writes = 0;
-    item.burst = make_burst(1, id, {line, 6'(offset)}, 0, size);
+    item.burst = make_burst(1, id, {line, 6'(offset)}, len, size);
     item.burst.opcode = IOCB_AXOP_ATOMIC_ADD;
     return item;
   endfunction
@@ -230,6 +231,9 @@ class iocb_test_atomic_rtl_smoke extends iocb_test;
     // Broken form and unmapped region
     items.delete();
     items.push_back(broken_case(1, base + 42'(line_count), 2, 2, IOCB_RESP_SLVERR));
+    run_cases(items);
+    items.delete();
+    items.push_back(broken_case(3, base + 42'(line_count), 0, 2, IOCB_RESP_SLVERR, 3));
     run_cases(items);
     items.delete();
     items.push_back(broken_case(2, base + 42'(line_count), 8, 3, IOCB_RESP_DECERR));
