@@ -168,12 +168,91 @@ Case  Tests
 S1    wt_chain_relaxed_small, order_table_directed_small and _mid
 S2    not built yet (atomics)
 S3    order_table_directed_small and _mid, order_table_wrap_small and
-      _mid. For a store-and-forward master at the top level, test not
-      written yet.
+      _mid, top_case_s3_small
 S4    snoop_engine_directed_small, _mid and _full
-S5    test not written yet
-S6    wt_reserved_bypass_small, top_snoop_next_write_small
+S5    top_case_s5_small
+S6    wt_reserved_bypass_small, top_snoop_next_write_small,
+      top_case_s6_small and _mid
 ====  ====================================================================
+
+Read path and review cases
+--------------------------
+
+These directed tests run in the top-level testbench. The home model can hold
+the ownership requests of a line, hold its read requests, stall its
+READ_DATA in the data channel, apply its write-backs late and stop returning
+the credits of a channel. It logs every fabric message so that a test can
+check what the home saw. A replay is checked on the fabric side as exactly
+one READ_ONCE of the same tracker, sent after the first READ_DATA and not
+before the older write's write-back. On AXI the reference model checks the
+data against the line's history, CPU writes included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Case and check
+   * - top_read_replay_small, _mid
+     - A watched read of ID 1 waits behind an ungranted write of ID 1. A CPU
+       write sends SNP_INVALIDATE while the READ_DATA is held in the data
+       channel, and in a second case after it has arrived. The read must
+       replay and return the CPU's data. In a third case a write of ID 2
+       commits the line and the home applies its write-back late, so a CPU
+       request snoops the bridge while only the read is there. SNP_SHARE
+       must not replay the read, and SNP_INVALIDATE must. A relaxed read is
+       sent as READ_ONCE, returns while the older write still waits, and a
+       younger write's commit does not replay it.
+   * - top_read_resend_small
+     - A watched read is retried and its CREDIT_GRANT is held. If the older
+       write commits first, the read must be sent again as READ_ONCE.
+       Otherwise it is sent again as READ_WATCHED, and a later
+       SNP_INVALIDATE must still replay it.
+   * - top_read_timeout_small, _mid
+     - R4, read side. With TIMEOUT at 1 the home holds one line of a
+       two-line read. That line returns SLVERR with zero data between 2 and
+       3 tick periods after its request, and the other line and a later read
+       of the ID keep their order. The late READ_DATA is dropped, the
+       tracker serves a later read, and the log holds one READ_TIMEOUT with
+       the ID and the line address.
+   * - top_poison_mid_burst_mid, top_read_poison_ctrl_small, _mid
+     - Poisoned lines in 8-line bursts while R is held back, first with
+       POISON_SLVERR clear (OKAY, RUSER set) and then set (SLVERR, RUSER
+       clear).
+   * - top_read_order_small, _mid
+     - 160 bursts of up to 16 lines over 16 IDs with 10% writes, a memory
+       latency of 1 to 150 cycles and R ready 20% to 80% of cycles, against
+       the scoreboard's per-ID order and interleaving checks.
+   * - top_case_r1_small, _mid
+     - R1. An AR of ID 3 right after the AW of a 256-beat burst of ID 3 (64
+       lines at mid, 32 at small), aimed at its last lines while W is
+       slowed. The read must return the write's data.
+   * - top_case_r7_small, _mid, top_case_p6_small
+     - R7 and P6. A watched read of ID 1 has its answer, and then a younger
+       write to its line (ID 2, or a relaxed write of ID 1 for P6) commits
+       before the older write of ID 1 is granted. The read must replay after
+       that commit and return the new data.
+   * - top_case_p1_small
+     - P1. Every first request is retried, and its CREDIT_GRANT goes out
+       ahead of the RETRY. Each request must be sent again exactly once with
+       ``allow_retry`` low.
+   * - top_case_p10_small, top_case_s6_small, _mid
+     - P10 and S6. The home gives ``SNOOP_DEPTH + 1`` data credits and
+       returns none. The heads of 7 (P10) or 9 (S6) streams are granted, and
+       CPU steals snoop them together. A write without an unreserved credit
+       must stay granted without B, and its snoop must be held and answered
+       within the bound with the write-back on a reserved credit.
+   * - top_case_p12_small
+     - P12. Two strict writes of one stream to a line. After the first
+       commits, the home holds the second's grant for 100 cycles, and no
+       second write-back or B may appear in that time.
+   * - top_case_s3_small
+     - S3. A 16-line read on ID 0, then a 16-line AW on ID 0 whose W is held
+       until the read has completed. The read must complete.
+   * - top_case_s5_small
+     - S5. A CPU writes a line as the bridge asks for it without data, and
+       the bridge's grant is released to a second CPU before it commits. The
+       second CPU must read the first CPU's data.
 
 Targets
 -------
@@ -302,15 +381,106 @@ Cover points to collect
 * all write or all read trackers in use, full B and R burst tables,
 * a reset in each tracker state.
 
+Periphery at the top level
+--------------------------
+
+These tests drive the address map, maintenance operations, device order,
+barriers, timeouts, the link, the error unit and the registers through the
+ports of ``iocb_top``. Each runs at the small and mid builds unless the
+table says otherwise. The reference model keeps the expected count of every
+error type, so every test that ends with a count check compares all ten
+ERR_COUNT words and INT_STATUS with it.
+
+The reference model and the environment also check, in every top-level
+test:
+
+* device accesses reach the home one at a time in order of acceptance, AW
+  first in a shared cycle, with the request mask of the line,
+* a device write carries its bytes under its mask and zero elsewhere, and its
+  B follows its COMPLETION,
+* no ownership request or write-back leaves past a barrier with an older
+  write still open, and a barrier's B follows every older commit,
+* CLEAN and INVALIDATE return zero data with the RRESP of their COMPLETION,
+  and a timed-out read returns SLVERR with zero data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What is checked
+   * - top_periph_error_count
+     - write timeouts on most write trackers at one tick while three writes
+       behind a held head are granted with an error again and again, several
+       PROTOCOL errors in one cycle, two in a row on one idle tracker, AW and
+       AR local errors in one cycle, and grant errors on every write tracker
+       released and granted again many times. Every error must be counted.
+       Runs at small, mid and full.
+   * - top_periph_store_forward
+     - a read with more lines than read trackers, then 2,500 (mid 3,000)
+       writes that complete locally, then the destination AW on the read's
+       ID with its W held until the read completes. Nothing may hang.
+   * - top_periph_maintenance
+     - CLEAN and INVALIDATE behind writes of their stream, with IDO, WRAP,
+       narrow and unaligned bursts, completion errors and CPU steals. Each
+       request must come after every older write of its stream has been
+       written back (within 4 cycles, because the channels are not ordered),
+       and a CPU read afterwards must see the current line.
+   * - top_periph_maintenance_device
+     - CLEAN and INVALIDATE into a device region complete with SLVERR and
+       reach no fabric channel (small only).
+   * - top_periph_device
+     - device reads and writes of the same IDs as coherent traffic, with
+       completion and read errors.
+   * - top_periph_regions
+     - four phases of region and CTRL default type settings, overlapping
+       regions and a region with base above limit. Every request carries the
+       attributes of its region type.
+   * - top_periph_barriers
+     - random barriers among token writes of eight IDs with CPU observers,
+       then six barriers behind a write whose line a CPU holds. Only that
+       write may ask for ownership until it commits.
+   * - top_periph_timeouts
+     - a write held for five tick periods logs once, raises ``irq`` and
+       commits in order under an observer. A held read returns SLVERR, its
+       late data is dropped, and its tracker serves later reads. TIMEOUT 0
+       stops the ticks, and only bits 15:0 are kept.
+   * - top_periph_registers
+     - reset value and access of every register in
+       ``dv/tests/cases/iocb_registers.txt``, and PSLVERR with zero data
+       outside the map. Runs at small, mid and full.
+   * - top_periph_error_log
+     - each of the ten error types alone, with ERR_INFO, ERR_ADDR, ERR_TAG,
+       the count, INT_STATUS, ``irq`` under INT_MASK and the clears. The log
+       keeps the first of two errors.
+   * - top_periph_link
+     - no message or credit before link up, STATUS, the initial credits, a
+       fall of the link acknowledge logged as PROTOCOL, and three resets in
+       mid-traffic after which the home holds no line for the bridge.
+   * - top_periph_reset
+     - resets in mid-traffic with device accesses, barriers and CPU steals,
+       then AW, AR and APB in the first cycle after each. Runs at small, mid
+       and full.
+   * - top_error_registers
+     - clean traffic through a programmed coherent region leaves every count,
+       INT_STATUS and the log at zero. Then one unmapped write, further
+       unmapped and refused bursts, one poisoned read line and one grant
+       error, each checked in ERR_COUNT, INT_STATUS and the log, with the
+       clears between them (small only).
+
 Not covered yet
 ---------------
 
 * Far atomics are not built, so S2 and every atomic case wait for them.
-* No top-level test uses a device region, CLEAN or INVALIDATE, a read
-  timeout, a write timeout or a link drop.
-* No test reads the error log, the counters, INT_STATUS or ``irq``.
-* The read tracker and the reorder unit have no testbench of their own, and
-  replay on the bridge's own commit (R7) has no test.
+* The home model has no CPU cache that holds a copy after a read, so
+  INVALIDATE removing CPU copies is seen only as the INVALIDATE request and
+  the home's sharer list, not as a CPU copy that goes away.
+* The window of the clear of INT_STATUS or of the log, where a new error
+  wins, has no directed test.
+* The specification does not say whether the error code of READ_DATA that a
+  replay replaces is counted, so no test counts READ errors on replayed
+  reads.
+* The read tracker and the reorder unit have no testbench of their own.
 * The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
   write tracker, the snoop engine and the common blocks. M04 and M12 are
   proved equivalent and M07 is waived.

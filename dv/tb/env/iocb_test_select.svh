@@ -20,10 +20,37 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
+    "periph_error_count": begin iocb_test_periph_error_count test = new(env); return test; end
+    "periph_store_forward": begin iocb_test_periph_store_forward test = new(env); return test; end
+    "periph_maintenance": begin iocb_test_periph_maintenance test = new(env); return test; end
+    "periph_maintenance_device": begin iocb_test_periph_maintenance_device test = new(env); return test; end
+    "periph_device": begin iocb_test_periph_device test = new(env); return test; end
+    "periph_regions": begin iocb_test_periph_regions test = new(env); return test; end
+    "periph_barriers": begin iocb_test_periph_barriers test = new(env); return test; end
+    "periph_timeouts": begin iocb_test_periph_timeouts test = new(env); return test; end
+    "periph_registers": begin iocb_test_periph_registers test = new(env); return test; end
+    "periph_error_log": begin iocb_test_periph_error_log test = new(env); return test; end
+    "periph_link": begin iocb_test_periph_link test = new(env); return test; end
+    "periph_reset": begin iocb_test_periph_reset test = new(env); return test; end
     "litmus": begin iocb_test_litmus test = new(env); return test; end
     "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
     "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
     "order_held_snoops": begin iocb_test_order_held_snoops test = new(env); return test; end
+    "read_replay": begin iocb_test_read_replay test = new(env); return test; end
+    "read_resend": begin iocb_test_read_resend test = new(env); return test; end
+    "read_timeout": begin iocb_test_read_timeout test = new(env); return test; end
+    "read_poison_ctrl": begin iocb_test_read_poison_ctrl test = new(env); return test; end
+    "read_order": begin iocb_test_read_order test = new(env); return test; end
+    "case_r1": begin iocb_test_case_r1 test = new(env); return test; end
+    "case_r7": begin iocb_test_case_r7 test = new(env, 0); return test; end
+    "case_p1": begin iocb_test_case_p1 test = new(env); return test; end
+    "case_p6": begin iocb_test_case_r7 test = new(env, 1); return test; end
+    "case_p10": begin iocb_test_case_held_snoops test = new(env, 7); return test; end
+    "case_p12": begin iocb_test_case_p12 test = new(env); return test; end
+    "case_s3": begin iocb_test_case_s3 test = new(env); return test; end
+    "case_s5": begin iocb_test_case_s5 test = new(env); return test; end
+    "case_s6": begin iocb_test_case_held_snoops test = new(env, 9); return test; end
+    "error_registers": begin iocb_test_error_registers test = new(env); return test; end
     "atomic_rtl_smoke": begin iocb_test_atomic_rtl_smoke test = new(env); return test; end
     default: return null;
   endcase

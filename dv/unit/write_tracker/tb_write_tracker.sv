@@ -13,6 +13,7 @@ module tb_write_tracker #(
   localparam ADDR_WIDTH = 48;
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
   localparam DEV_INDEX_WIDTH = (RT_INDEX_WIDTH > WT_INDEX_WIDTH) ? RT_INDEX_WIDTH : WT_INDEX_WIDTH;
@@ -146,6 +147,7 @@ module tb_write_tracker #(
   logic m_wb_poison;
   logic m_wb_comp;
   logic m_wb_reserved;
+  logic [IOCB_CREDIT_WIDTH-1:0] m_wb_credits;
   logic m_ack_valid;
   logic m_ack_ready;
   logic [WT_INDEX_WIDTH-1:0] m_ack_index;
@@ -164,6 +166,7 @@ module tb_write_tracker #(
   logic err_valid;
   logic [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   logic [WT_INDEX_WIDTH-1:0] err_index;
+  logic [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
 
   iocb_write_tracker #(
       .ADDR_WIDTH(ADDR_WIDTH),
@@ -242,6 +245,7 @@ module tb_write_tracker #(
       .m_wb_reserved(m_wb_reserved),
       .m_wb_atomic(m_wb_atomic),
       .m_wb_rt_index(m_wb_rt_index),
+      .m_wb_credits(m_wb_credits),
       .m_ack_valid(m_ack_valid),
       .m_ack_ready(m_ack_ready),
       .m_ack_index(m_ack_index),
@@ -259,7 +263,8 @@ module tb_write_tracker #(
       .s_wdat_error(s_wdat_error),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_index(err_index)
+      .err_index(err_index),
+      .err_counts(err_counts)
   );
 
   // CLOCK
@@ -316,6 +321,8 @@ module tb_write_tracker #(
   int credits;
   int holds_outstanding;
   int expected_errors[int];
+  int expected_counts[IOCB_ERR_TYPES];
+  int seen_counts[IOCB_ERR_TYPES];
   bit [LINE_ADDR_WIDTH-1:0] deferred_lines[$];
   int name_index[int];
   bit defer_names[int];
@@ -427,6 +434,7 @@ module tb_write_tracker #(
 
   function automatic void expect_error(int kind, int index);
     expected_errors[kind*1024+index]++;
+    expected_counts[kind]++;
   endfunction
 
   // ORDERING TABLE STAND-IN
@@ -675,6 +683,7 @@ module tb_write_tracker #(
   // Ready follows the fabric port: a held write-back may use any credit,
   // every other one only credits above the reserve.
   assign m_wb_ready = rst_n && (m_wb_reserved ? credits > 0 : credits > SNOOP_DEPTH);
+  assign m_wb_credits = (credits > SNOOP_DEPTH) ? IOCB_CREDIT_WIDTH'(credits - SNOOP_DEPTH) : '0;
 
   // DRIVE
   task automatic drive();
@@ -1053,6 +1062,10 @@ module tb_write_tracker #(
       else expected_errors[key]--;
     end
 
+    // error counts, every event even when its report merges with another
+    for (int kind = 0; kind < IOCB_ERR_TYPES; kind++)
+      seen_counts[kind] += int'(err_counts[kind*WT_COUNT_WIDTH+:WT_COUNT_WIDTH]);
+
     // A reverse batch that cannot fill up is answered after a quiet spell.
     if (reverse_pending.size() > 0 && cycle - last_request > 16) begin
       for (int position = reverse_pending.size() - 1; position >= 0; position--)
@@ -1172,6 +1185,10 @@ module tb_write_tracker #(
   endtask
 
   task automatic final_checks();
+    for (int kind = 0; kind < IOCB_ERR_TYPES; kind++)
+      if (seen_counts[kind] != expected_counts[kind])
+        fail($sformatf("error type %0d counted %0d times, expected %0d", kind, seen_counts[kind],
+                       expected_counts[kind]));
     foreach (expected_errors[key])
       if (expected_errors[key] != 0)
         fail($sformatf("error type %0d for tracker %0d not reported (%0d missing)", key / 1024,
