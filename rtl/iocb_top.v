@@ -296,6 +296,8 @@ module iocb_top #(
   wire [LINE_ADDR_WIDTH-1:0] wline_line;
   wire [IOCB_STAMP_WIDTH-1:0] wline_stamp;
   wire [B_INDEX_WIDTH-1:0] wline_bidx;
+  wire [R_INDEX_WIDTH-1:0] wline_rbidx;
+  wire wline_hold;
   wire [WT_INDEX_WIDTH-1:0] wline_index;
 
   // READ LINE OPERATIONS
@@ -313,6 +315,7 @@ module iocb_top #(
   wire [IOCB_STAMP_WIDTH-1:0] rline_stamp;
   wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
   wire [R_INDEX_WIDTH-1:0] rline_rbidx;
+  wire rline_hold;
 
   // BURST RECORDS
   wire bburst_valid;
@@ -321,6 +324,7 @@ module iocb_top #(
   wire [LINE_COUNT_WIDTH-1:0] bburst_lines;
   wire [IOCB_AXI_RESP_WIDTH-1:0] bburst_resp;
   wire [B_INDEX_WIDTH-1:0] bburst_index;
+  wire bburst_atomic;
   wire rburst_valid;
   wire rburst_ready;
   wire [ID_WIDTH-1:0] rburst_id;
@@ -346,6 +350,9 @@ module iocb_top #(
   wire b_ready;
   wire [ID_WIDTH-1:0] b_id;
   wire [IOCB_AXI_RESP_WIDTH-1:0] b_resp;
+  wire b_atomic;
+  wire b_local;
+  wire [RT_INDEX_WIDTH-1:0] b_rt;
   wire r_valid;
   wire r_ready;
   wire [ID_WIDTH-1:0] r_id;
@@ -365,6 +372,7 @@ module iocb_top #(
   wire wt_alloc_nosnoop;
   wire wt_alloc_poison;
   wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
+  wire [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
   wire bar_alloc_valid;
   wire [B_INDEX_WIDTH-1:0] bar_alloc_bidx;
 
@@ -380,6 +388,7 @@ module iocb_top #(
   wire rt_alloc_relaxed;
   wire [IOCB_LINE_BYTES-1:0] rt_alloc_mask;
   wire [R_INDEX_WIDTH-1:0] rt_alloc_rbidx;
+  wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;
 
   // ORDERING STATE
   wire [WRITE_TRACKERS-1:0] wt_may_request;
@@ -407,6 +416,16 @@ module iocb_top #(
   wire wt_bdone_valid;
   wire [B_INDEX_WIDTH-1:0] wt_bdone_bidx;
   wire [IOCB_AXI_RESP_WIDTH-1:0] wt_bdone_resp;
+  wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
+
+  // ATOMICS
+  wire atomic_done_valid;
+  wire atomic_done_ready;
+  wire [WT_INDEX_WIDTH-1:0] atomic_done_index;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] atomic_done_resp;
+  wire atomic_bsent_valid;
+  wire [RT_INDEX_WIDTH-1:0] atomic_bsent_index;
+  wire atomic_sent_valid;
 
   // READ TRACKER STATE
   wire [READ_TRACKERS*LINE_ADDR_WIDTH-1:0] rt_line_flat;
@@ -456,6 +475,8 @@ module iocb_top #(
   wire wb_poison;
   wire wb_comp;
   wire wb_reserved;
+  wire [IOCB_OPCODE_WIDTH-1:0] wb_atomic;
+  wire [RT_INDEX_WIDTH-1:0] wb_rt_index;
   wire [IOCB_CREDIT_WIDTH-1:0] wb_credits;
   wire ack_valid;
   wire ack_ready;
@@ -548,11 +569,15 @@ module iocb_top #(
   wire log_clear;
   wire [IOCB_ERR_TYPES*IOCB_ERR_COUNT_WIDTH-1:0] err_counts;
 
+  // The ATOMIC message leaves its write-back queue for the fabric port.
+  assign atomic_sent_valid = wb_valid && wb_ready && wb_atomic != {IOCB_OPCODE_WIDTH{1'b0}};
+
   iocb_axi_front #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
       .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
+      .READ_TRACKERS(READ_TRACKERS),
       .B_BURSTS(B_BURSTS),
       .R_BURSTS(R_BURSTS)
   ) u_axi_front (
@@ -616,6 +641,8 @@ module iocb_top #(
       .m_wline_stamp(wline_stamp),
       .m_wline_bidx(wline_bidx),
       .m_wline_index(wline_index),
+      .m_wline_rbidx(wline_rbidx),
+      .m_wline_hold(wline_hold),
       .m_rline_valid(rline_valid),
       .m_rline_ready(rline_ready),
       .m_rline_id(rline_id),
@@ -630,12 +657,14 @@ module iocb_top #(
       .m_rline_stamp(rline_stamp),
       .m_read_frontier(read_frontier),
       .m_rline_rbidx(rline_rbidx),
+      .m_rline_hold(rline_hold),
       .m_bburst_valid(bburst_valid),
       .m_bburst_ready(bburst_ready),
       .m_bburst_id(bburst_id),
       .m_bburst_lines(bburst_lines),
       .m_bburst_resp(bburst_resp),
       .m_bburst_index(bburst_index),
+      .m_bburst_atomic(bburst_atomic),
       .m_rburst_valid(rburst_valid),
       .m_rburst_ready(rburst_ready),
       .m_rburst_id(rburst_id),
@@ -657,6 +686,11 @@ module iocb_top #(
       .s_b_ready(b_ready),
       .s_b_id(b_id),
       .s_b_resp(b_resp),
+      .s_b_atomic(b_atomic),
+      .s_b_local(b_local),
+      .s_b_rt(b_rt),
+      .m_bsent_valid(atomic_bsent_valid),
+      .m_bsent_index(atomic_bsent_index),
       .s_r_valid(r_valid),
       .s_r_ready(r_ready),
       .s_r_id(r_id),
@@ -706,6 +740,8 @@ module iocb_top #(
       .s_wline_line(wline_line),
       .s_wline_stamp(wline_stamp),
       .s_wline_bidx(wline_bidx),
+      .s_wline_rbidx(wline_rbidx),
+      .s_wline_hold(wline_hold),
       .s_wline_index(wline_index),
       .s_rline_valid(rline_valid),
       .s_rline_ready(rline_ready),
@@ -721,6 +757,7 @@ module iocb_top #(
       .s_rline_stamp(rline_stamp),
       .s_read_frontier(read_frontier),
       .s_rline_rbidx(rline_rbidx),
+      .s_rline_hold(rline_hold),
       .wt_free_valid(wt_free_valid),
       .wt_free_index(wt_free_index),
       .wt_alloc_valid(wt_alloc_valid),
@@ -731,6 +768,7 @@ module iocb_top #(
       .wt_alloc_nosnoop(wt_alloc_nosnoop),
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
+      .wt_alloc_rt_index(wt_alloc_rt_index),
       .bar_alloc_valid(bar_alloc_valid),
       .bar_alloc_bidx(bar_alloc_bidx),
       .bar_bdone_valid(bar_bdone_valid),
@@ -745,6 +783,7 @@ module iocb_top #(
       .rt_alloc_relaxed(rt_alloc_relaxed),
       .rt_alloc_mask(rt_alloc_mask),
       .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_alloc_wt_index(rt_alloc_wt_index),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),
@@ -780,6 +819,7 @@ module iocb_top #(
       .wt_alloc_nosnoop(wt_alloc_nosnoop),
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
+      .wt_alloc_rt_index(wt_alloc_rt_index),
       .obuf_write_valid(obuf_write_valid),
       .obuf_write_index(obuf_write_index),
       .obuf_write_data(obuf_write_data),
@@ -812,6 +852,11 @@ module iocb_top #(
       .wt_bdone_valid(wt_bdone_valid),
       .wt_bdone_bidx(wt_bdone_bidx),
       .wt_bdone_resp(wt_bdone_resp),
+      .wt_bdone_rt_index(wt_bdone_rt_index),
+      .s_atomic_done_valid(atomic_done_valid),
+      .s_atomic_done_ready(atomic_done_ready),
+      .s_atomic_done_index(atomic_done_index),
+      .s_atomic_done_resp(atomic_done_resp),
       .m_wreq_valid(wreq_valid),
       .m_wreq_ready(wreq_ready),
       .m_wreq_opcode(wreq_opcode),
@@ -831,6 +876,8 @@ module iocb_top #(
       .m_wb_poison(wb_poison),
       .m_wb_comp(wb_comp),
       .m_wb_reserved(wb_reserved),
+      .m_wb_atomic(wb_atomic),
+      .m_wb_rt_index(wb_rt_index),
       .m_wb_credits(wb_credits),
       .m_ack_valid(ack_valid),
       .m_ack_ready(ack_ready),
@@ -871,11 +918,21 @@ module iocb_top #(
       .rt_alloc_nosnoop(rt_alloc_nosnoop),
       .rt_alloc_relaxed(rt_alloc_relaxed),
       .rt_alloc_mask(rt_alloc_mask),
+      .rt_alloc_wt_index(rt_alloc_wt_index),
       .rt_may_issue(rt_may_issue),
       .rt_order_point(rt_order_point),
       .snp_mark(snp_mark),
       .wt_commit_valid(wt_commit_valid),
       .wt_commit_line(wt_commit_line),
+      .atomic_sent_valid(atomic_sent_valid),
+      .atomic_sent_index(wb_rt_index),
+      .atomic_sent_line(wb_line),
+      .atomic_bsent_valid(atomic_bsent_valid),
+      .atomic_bsent_index(atomic_bsent_index),
+      .m_atomic_done_valid(atomic_done_valid),
+      .m_atomic_done_ready(atomic_done_ready),
+      .m_atomic_done_index(atomic_done_index),
+      .m_atomic_done_resp(atomic_done_resp),
       .dev_go_valid(dev_go_valid),
       .dev_go_write(dev_go_write),
       .dev_go_index(dev_go_index),
@@ -932,6 +989,7 @@ module iocb_top #(
       .s_bburst_id(bburst_id),
       .s_bburst_lines(bburst_lines),
       .s_bburst_resp(bburst_resp),
+      .s_bburst_atomic(bburst_atomic),
       .s_bburst_index(bburst_index),
       .s_rburst_valid(rburst_valid),
       .s_rburst_ready(rburst_ready),
@@ -946,6 +1004,7 @@ module iocb_top #(
       .wt_bdone_valid(wt_bdone_valid),
       .wt_bdone_bidx(wt_bdone_bidx),
       .wt_bdone_resp(wt_bdone_resp),
+      .wt_bdone_rt_index(wt_bdone_rt_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx),
       .rt_alloc_valid(rt_alloc_valid),
@@ -965,6 +1024,9 @@ module iocb_top #(
       .m_b_ready(b_ready),
       .m_b_id(b_id),
       .m_b_resp(b_resp),
+      .m_b_atomic(b_atomic),
+      .m_b_local(b_local),
+      .m_b_rt(b_rt),
       .m_r_valid(r_valid),
       .m_r_ready(r_ready),
       .m_r_id(r_id),
@@ -1093,6 +1155,8 @@ module iocb_top #(
       .s_wb_poison(wb_poison),
       .s_wb_comp(wb_comp),
       .s_wb_reserved(wb_reserved),
+      .s_wb_atomic(wb_atomic),
+      .s_wb_rt_index(wb_rt_index),
       .s_wb_credits(wb_credits),
       .s_ack_valid(ack_valid),
       .s_ack_ready(ack_ready),

@@ -51,6 +51,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "case_s5": begin iocb_test_case_s5 test = new(env); return test; end
     "case_s6": begin iocb_test_case_held_snoops test = new(env, 9); return test; end
     "error_registers": begin iocb_test_error_registers test = new(env); return test; end
+    "atomic_rtl_smoke": begin iocb_test_atomic_rtl_smoke test = new(env); return test; end
     default: return null;
   endcase
 endfunction
