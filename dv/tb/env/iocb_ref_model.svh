@@ -221,17 +221,22 @@ class iocb_ref_model;
       foreach (uncommitted[n]) begin
         iocb_write_record older = uncommitted[n];
         if (older.order >= record.order) break;
-        if (older.id == record.id && (!record.ido || older.tag == record.tag))
+        if (on_list(older, record.id, record.ido, record.tag))
           return $sformatf("write of id %0h tag %0h to line %h committed before an older write of its stream to line %h",
                            record.id, record.tag, line, older.line);
       end
     end
-    foreach (barriers[n]) begin
-      if (barriers[n] < record.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
-        return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
-                         line, uncommitted[0].line);
-    end
+    if (behind_open_barrier(record.order))
+      return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
+                       line, uncommitted[0].line);
     return "";
+  endfunction
+
+  // A barrier accepted before the given order still waits for an older write.
+  function bit behind_open_barrier(longint order);
+    foreach (barriers[n])
+      if (barriers[n] < order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n]) return 1;
+    return 0;
   endfunction
 
   // ORDERING POINTS
@@ -310,11 +315,7 @@ class iocb_ref_model;
         break;
       end
     end
-    if (owner == null) return "";
-    foreach (barriers[n]) begin
-      if (barriers[n] < owner.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
-        return "";
-    end
+    if (owner == null || behind_open_barrier(owner.order)) return "";
     if (!owner.relaxed) begin
       foreach (id_writes[owner.id][n]) begin
         iocb_write_record older = id_writes[owner.id][n];
