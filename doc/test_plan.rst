@@ -206,9 +206,9 @@ Checks
 * Read ordering point. When the R data of a line arrives, every older write
   on the read's list must have committed, unless the read is relaxed. The
   data must be at least the version of the line at the last of those
-  commits. That version counts every earlier write-back of the bridge except
-  writes accepted after the read, and every CPU write seen more than two
-  cycles earlier, because each of them marks a watched read.
+  commits. That version counts every earlier write-back of the bridge and
+  every CPU write seen more than two cycles earlier, because each of them
+  marks a watched read.
 * B after commit. B of a burst must follow the write-back of each of its
   lines, and B of a barrier the write-back of every older write. A B in the
   cycle of the last write-back is accepted.
@@ -257,6 +257,12 @@ Tests
        take a dirty line with OWN_NODATA behind a slow older write and
        release it to a CPU, whose read must see the dirty bytes (plan review
        case S5). The test fails if no such release happened.
+   * - top_order_own_commit_small, _mid
+     - A read waits behind a slow write of its stream while a younger write
+       of another ID to the read's line commits without a snoop to the
+       bridge (design review case R7, model finding P6). The read must
+       return the new data. Three or six lanes run 80 rounds each, and the
+       test fails if the younger write never committed first.
    * - top_order_held_snoops_small, _mid
      - The home gives ``SNOOP_DEPTH + 1`` data credits and returns each one
        150 to 300 cycles late. Eight granted stream heads are stolen at once,
@@ -275,6 +281,10 @@ Readings of the specification
   commit. We accept a held snoop's response before its write-back.
 * A commit is the cycle its write-back is sent, so B of a write whose
   write-back still waits for a credit is early.
+* A read and a younger write to one line are listed as free, but the bridge's
+  own commit marks every watched read of the line. We therefore require a
+  read to see a younger write that committed before the read's ordering
+  point.
 
 Cover points to collect
 -----------------------

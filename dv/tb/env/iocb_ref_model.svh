@@ -268,16 +268,15 @@ class iocb_ref_model;
   endfunction
 
   // Lowest version of a line that a read may return once its ordering point
-  // has passed. Every change to the line before that point would have marked
-  // a watched read, so it must be seen, except a write accepted after the
-  // read. CPU writes are seen a cycle late here and get two cycles of slack.
-  function int ordered_version(bit [41:0] line, iocb_axi_burst burst, int point);
+  // has passed. Every change to the line before that point marks a watched
+  // read, a commit of the bridge's own younger write included, so it must be
+  // seen. CPU writes are seen a cycle late here and get two cycles of slack.
+  function int ordered_version(bit [41:0] line, int point);
     int lowest = 0;
     if (!history.exists(line)) return 0;
     foreach (history[line][k]) begin
       iocb_write_record record = history[line][k];
-      if (record.cpu ? record.commit_cycle < point - 2
-                     : record.committed && record.commit_cycle < point && record.order < burst.accept_order)
+      if (record.cpu ? record.commit_cycle < point - 2 : record.committed && record.commit_cycle < point)
         lowest = k + 1;
     end
     return lowest;

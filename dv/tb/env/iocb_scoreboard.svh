@@ -192,7 +192,7 @@ class iocb_scoreboard;
       if (problem != "") error($sformatf("%s: R data before its ordering point, %s", where, problem));
     end
     if (expect_r.order_point >= 0) begin
-      int ordered = model.ordered_version(line, burst, expect_r.order_point);
+      int ordered = model.ordered_version(line, expect_r.order_point);
       if (ordered > lowest) lowest = ordered;
     end
 

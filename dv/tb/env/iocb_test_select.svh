@@ -24,6 +24,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
     "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
     "order_held_snoops": begin iocb_test_order_held_snoops test = new(env); return test; end
+    "order_own_commit": begin iocb_test_order_own_commit test = new(env); return test; end
     default: return null;
   endcase
 endfunction

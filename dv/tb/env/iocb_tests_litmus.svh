@@ -463,3 +463,92 @@ class iocb_test_order_held_snoops extends iocb_order_test;
                          env.home.reserved_run_max, count));
   endtask
 endclass
+
+// A read waits behind a slow write of its stream while a younger write of
+// another ID to the read's line commits. The bridge gets no snoop for that
+// line, so only the mark by its own commit makes the read replay and return
+// the new data.
+class iocb_test_order_own_commit extends iocb_order_test;
+  localparam int TOKEN_OFFSET = 0;
+
+  int lanes;
+  int rounds = 80;
+  int lanes_done;
+  int own_first;                        // rounds where the younger write committed before the older one
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.own_latency_min = 5;
+    env.cfg.own_latency_max = 30;
+    env.cfg.mem_latency_min = 5;
+    env.cfg.mem_latency_max = 40;
+  endfunction
+
+  function int commit_cycle(iocb_axi_burst burst, bit [41:0] line);
+    foreach (env.model.history[line][k])
+      if (env.model.history[line][k].serial == burst.serial) return env.model.history[line][k].commit_cycle;
+    return -1;
+  endfunction
+
+  task round(int lane, int number);
+    bit [41:0]     base = window(lane) >> 6;
+    bit [41:0]     older_line = base + 42'(2 * (number % 128));
+    bit [41:0]     read_line = older_line + 1;
+    bit [63:0]     token = {8'(lane), 24'(number), 32'h0000_0D0D};
+    iocb_axi_burst older = line_burst(1, 2 * lane, older_line, 1);
+    iocb_axi_burst read = line_burst(0, 2 * lane, read_line, 1);
+    iocb_axi_burst younger = line_burst(1, 2 * lane + 1, read_line, 1);
+    bit [63:0]     seen;
+
+    put_token(younger, TOKEN_OFFSET, token);
+    read.ido = chance(30);
+    older.ido = read.ido;
+    env.cfg.slow_lines[older_line] = int'($urandom_range(200, 60));
+
+    env.send(older);
+    wait_accepted(older);
+    env.send(read);
+    wait_accepted(read);
+    env.wait_cycles(int'($urandom_range(20, 0)));
+    env.send(younger);
+    wait_done(older);
+    wait_done(read);
+    wait_done(younger);
+    env.cfg.slow_lines.delete(older_line);
+
+    seen = read.line_data[0][8*TOKEN_OFFSET+:64];
+    if (commit_cycle(younger, read_line) < commit_cycle(older, older_line)) begin
+      own_first++;
+      if (seen != token)
+        env.fail($sformatf("lane %0d round %0d: the read of line %h returned %h, but the write of line %h by ID %0h committed before the older write of line %h that the read is ordered after",
+                           lane, number, read_line, seen, read_line, 2 * lane + 1, older_line));
+    end
+  endtask
+
+  task lane_rounds(int lane);
+    for (int number = 0; number < rounds; number++) round(lane, number);
+    lanes_done++;
+  endtask
+
+  virtual task run();
+    lanes = (env.write_trackers >= 16) ? 6 : 3;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    random_backpressure();
+    env.master.aw_percent = 100;
+    env.master.ar_percent = 100;
+    for (int lane = 0; lane < lanes; lane++) begin
+      automatic int this_lane = lane;
+      fork
+        lane_rounds(this_lane);
+      join_none
+    end
+    while (lanes_done < lanes) @(posedge env.axi_vif.clk);
+
+    $display("order_own_commit: %0d of %0d rounds had the younger write commit first, %0d read requests for %0d reads",
+             own_first, lanes * rounds, env.home.read_requests, lanes * rounds);
+    if (own_first == 0) env.fail("the younger write never committed before the older write");
+  endtask
+endclass
