@@ -94,7 +94,25 @@ class home_model;
   bit pulse_driven[4];
   bit message_seen[4];
 
+  // INJECTED MESSAGES
+  home_inject_set inject_queue[$];
+  int             injected_sets;
+
   bit trace;
+
+  // TEST CONTROLS
+  bit          log_enable;
+  home_event   log[$];
+  bit          grant_held[bit [41:0]];       // ownership requests of the line wait
+  bit          read_held[bit [41:0]];        // read lane requests of the line wait
+  bit          read_data_held[bit [41:0]];   // READ_DATA of the line stalls its data channel
+  bit          write_back_held[bit [41:0]];  // write-backs of the line are applied late
+  home_request late_data[$];                 // data messages taken behind a held write-back
+  bit          credit_held[4];               // credit returns of the channel wait
+  int          grants_by_line[bit [41:0]];
+  bit          retry_next_request[bit [41:0]];  // the next first request of the line gets RETRY
+  bit          credit_grant_held[bit [41:0]];   // the CREDIT_GRANT for a retry of the line waits
+  int          held_credit_grants[bit [41:0]];  // home * 2 + class of a held CREDIT_GRANT
 
   function new(virtual iocb_fabric_if vif, home_config cfg);
     this.vif = vif;
@@ -296,6 +314,7 @@ class home_model;
         entry.active.phase = CPU_OWNED;
     end
     txns.delete();
+    inject_queue.delete();
     pending_acks.delete();
     due_list.delete();
     reverse_batch.delete();
@@ -429,7 +448,18 @@ class home_model;
     end
     consume(HOME_CHANNEL_DAT, $sformatf("data message (opcode %0d, line %h)", request.opcode, request.line));
     check_home(request.line, request.home, "data message");
+    note(HOME_LOG_DAT_IN, request.opcode, request.txn, request.line, 0, request.data);
 
+    // The channel stays in order, so everything behind a held write-back waits too.
+    if (late_data.size() > 0 || (write_back_held.exists(request.line) && !request.comp
+        && request.opcode inside {IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL})) begin
+      late_data.push_back(request);
+      return;
+    end
+    apply_data(request);
+  endfunction
+
+  function void apply_data(home_request request);
     case (request.opcode)
       IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL: begin
         if (request.atomic != 0)
@@ -592,6 +622,7 @@ class home_model;
     if (opcode == IOCB_RSP_GRANT_ACK && bridge_hand[HOME_CHANNEL_RSP] <= cfg.snoop_depth)
       error($sformatf("GRANT_ACK on txn %h took one of the %0d reserved response credits", txn, cfg.snoop_depth));
     consume(HOME_CHANNEL_RSP, $sformatf("response (opcode %0d)", opcode));
+    note(HOME_LOG_RSP_IN, opcode, (opcode == IOCB_RSP_GRANT_ACK) ? txn : 9'(vif.m_fab_rsp_snoop_id), 0, 0, '0);
 
     case (opcode)
       IOCB_RSP_GRANT_ACK: take_grant_ack(txn, home);
@@ -704,6 +735,8 @@ class home_model;
     what = $sformatf("request (opcode %0d, txn %h, line %h)", request.opcode, request.txn, request.line);
     what = write_lane ? {"write lane ", what} : {"read lane ", what};
     consume(write_lane ? HOME_CHANNEL_WREQ : HOME_CHANNEL_RREQ, what);
+    note(write_lane ? HOME_LOG_WREQ : HOME_LOG_RREQ, request.opcode, request.txn, request.line, request.allow_retry,
+         '0);
 
     // FIELD CHECKS
     if (write_lane ? !(request.opcode inside {IOCB_REQ_OWN_NODATA, IOCB_REQ_OWN_DATA})
@@ -732,7 +765,8 @@ class home_model;
     if (write_lane) write_waiting[request.home].push_back(request);
 
     // SCHEDULE
-    if (request.allow_retry && chance(cfg.retry_percent)) begin
+    if (request.allow_retry && (chance(cfg.retry_percent) || retry_next_request.exists(request.line))) begin
+      retry_next_request.delete(request.line);
       request.retry = 1;
       request.due = now + home_config::pick(1, 3);
       due_list[request.due].push_back(request);
@@ -896,6 +930,10 @@ class home_model;
       home_line entry = marked_lines.pop_front();
       entry.marked = 0;
       for (int index = 0; index < entry.waiting.size() && ready_to_answer(entry); ) begin
+        if (answer_held(entry.waiting[index])) begin
+          index++;
+          continue;
+        end
         void'(answer(entry, entry.waiting[index]));
         entry.waiting.delete(index);
       end
@@ -944,6 +982,7 @@ class home_model;
         txns[int'(request.txn)].state = TXN_GRANTED;
         txns[int'(request.txn)].target = entry;
         grants++;
+        grants_by_line[request.line] = grants_by_line.exists(request.line) ? grants_by_line[request.line] + 1 : 1;
         if (request.opcode == IOCB_REQ_OWN_DATA) begin
           message.opcode = IOCB_DAT_GRANT_DATA;
           message.data = line_data(request.line);
@@ -1171,7 +1210,7 @@ class home_model;
     int start = int'($urandom_range(cfg.homes - 1, 0));
     for (int offset = 0; offset < cfg.homes; offset++) begin
       int home = (start + offset) % cfg.homes;
-      if (channel_queue[home].size() > 0) return channel_queue[home].pop_front();
+      if (channel_queue[home].size() > 0 && !stalled(channel_queue[home][0])) return channel_queue[home].pop_front();
     end
     return null;
   endfunction
@@ -1190,7 +1229,7 @@ class home_model;
         credit_due[channel].delete(now);
       end
       pulse_driven[channel] = up && owed[channel] > 0
-          && bridge_hand[channel] < CREDIT_MAX;
+          && bridge_hand[channel] < CREDIT_MAX && !credit_held[channel];
       if (pulse_driven[channel]) owed[channel]--;
     end
     if (pulse_driven[HOME_CHANNEL_DAT]) reserved_run = 0;
@@ -1201,6 +1240,11 @@ class home_model;
     vif.m_fab_wreq_credit <= pulse_driven[HOME_CHANNEL_WREQ];
     vif.m_fab_dat_credit <= pulse_driven[HOME_CHANNEL_DAT];
     vif.m_fab_rsp_credit <= pulse_driven[HOME_CHANNEL_RSP];
+
+    if (up && inject_ready()) begin
+      drive_injected();
+      return;
+    end
 
     // SNOOP
     message = (up && snp_credits > 0) ? pick_message(snp_queue) : null;
@@ -1216,6 +1260,7 @@ class home_model;
       vif.s_fab_snp_id <= message.snoop_id;
       vif.s_fab_snp_home <= 4'(message.home);
       vif.s_fab_snp_addr <= message.line;
+      note(HOME_LOG_SNP_OUT, message.opcode, 9'(message.snoop_id), message.line, 0, '0);
     end
 
     // RESPONSE
@@ -1230,6 +1275,8 @@ class home_model;
       vif.s_fab_rsp_class <= (message.opcode == IOCB_RSP_CREDIT_GRANT) ? message.lane_class : 1'($urandom);
       vif.s_fab_rsp_error <= (message.opcode inside {IOCB_RSP_RETRY, IOCB_RSP_CREDIT_GRANT}) ? 2'($urandom)
                                                                                             : message.error;
+      note(HOME_LOG_RSP_OUT, message.opcode, message.txn, (message.request != null) ? message.request.line : '0, 0,
+           '0);
     end
 
     // DATA
@@ -1244,7 +1291,74 @@ class home_model;
       vif.s_fab_dat_error <= message.error;
       vif.s_fab_dat_poison <= message.poison;
       vif.s_fab_dat_data <= message.data;
+      note(HOME_LOG_DAT_OUT, message.opcode, message.txn, (message.request != null) ? message.request.line : '0, 0,
+           message.data);
     end
+  endfunction
+
+  // INJECTION
+  // Each set leaves in the first cycle with a credit on each of its
+  // channels, ahead of the normal queues, and sets leave in queue order.
+  // Responses and data skip the bookkeeping of answers, because the bridge
+  // must drop them. A snoop is recorded so that its answer is expected.
+  function void inject(home_inject_set set);
+    inject_queue.push_back(set);
+  endfunction
+
+  function bit inject_ready();
+    home_inject_set set;
+    if (inject_queue.size() == 0) return 0;
+    set = inject_queue[0];
+    return (set.snoop == null || snp_credits > 0) && (set.response == null || rsp_in_credits > 0)
+        && (set.data == null || dat_in_credits > 0);
+  endfunction
+
+  function void drive_injected();
+    home_inject_set set = inject_queue.pop_front();
+    vif.s_fab_snp_valid <= set.snoop != null;
+    vif.s_fab_rsp_valid <= set.response != null;
+    vif.s_fab_dat_valid <= set.data != null;
+    if (set.snoop != null) begin
+      home_line entry = get_line(set.snoop.line);
+      int       home = set.snoop.home;
+      int       key;
+      for (int attempt = 0; attempt < 256; attempt++) begin
+        key = home * 256 + int'(next_snoop_id[home]);
+        next_snoop_id[home]++;
+        if (!snoops_out.exists(key)) break;
+      end
+      entry.snoop_id = 8'(key % 256);
+      entry.snoop_home = home;
+      entry.snoop_queued = 1;
+      entry.snoop_sent = 1;
+      entry.snoop_cycle = now;
+      entry.write_back_since_snoop = 0;
+      snoops_out[key] = entry;
+      snp_credits--;
+      snoops_sent++;
+      vif.s_fab_snp_opcode <= set.snoop.opcode;
+      vif.s_fab_snp_id <= entry.snoop_id;
+      vif.s_fab_snp_home <= 4'(home);
+      vif.s_fab_snp_addr <= set.snoop.line;
+    end
+    if (set.response != null) begin
+      rsp_in_credits--;
+      vif.s_fab_rsp_opcode <= set.response.opcode;
+      vif.s_fab_rsp_txn <= set.response.txn;
+      vif.s_fab_rsp_home <= 4'(set.response.home);
+      vif.s_fab_rsp_class <= set.response.lane_class;
+      vif.s_fab_rsp_error <= set.response.error;
+    end
+    if (set.data != null) begin
+      dat_in_credits--;
+      vif.s_fab_dat_opcode <= set.data.opcode;
+      vif.s_fab_dat_txn <= set.data.txn;
+      vif.s_fab_dat_home <= 4'(set.data.home);
+      vif.s_fab_dat_error <= set.data.error;
+      vif.s_fab_dat_poison <= set.data.poison;
+      vif.s_fab_dat_data <= set.data.data;
+    end
+    injected_sets++;
   endfunction
 
   // Bookkeeping of an answer in the cycle it leaves. Opcodes of the
@@ -1260,7 +1374,10 @@ class home_model;
         end else begin
           retried[message.home][lane].push_back(message.request);
         end
-        if (!message.request.early_grant)
+        if (message.request.early_grant) return;
+        if (credit_grant_held.exists(message.request.line))
+          held_credit_grants[message.request.line] = message.home * 2 + lane;
+        else
           credit_grant_due[now + home_config::pick(cfg.credit_grant_delay_min, cfg.credit_grant_delay_max)]
               .push_back(message.home * 2 + lane);
         return;
@@ -1290,6 +1407,96 @@ class home_model;
     end
   endfunction
 
+  // TEST CONTROLS
+  function void note(home_log_e kind, bit [3:0] opcode, bit [8:0] txn, bit [41:0] line, bit allow_retry,
+                     bit [511:0] data);
+    home_event event_entry;
+    if (!log_enable) return;
+    event_entry = new();
+    event_entry.cycle = now;
+    event_entry.kind = kind;
+    event_entry.opcode = opcode;
+    event_entry.txn = txn;
+    event_entry.line = line;
+    event_entry.allow_retry = allow_retry;
+    event_entry.data = data;
+    log.push_back(event_entry);
+  endfunction
+
+  function bit answer_held(home_request request);
+    return request.write_lane ? grant_held.exists(request.line) : read_held.exists(request.line);
+  endfunction
+
+  // READ_DATA is the only data-channel answer to a read lane request.
+  function bit stalled(home_message message);
+    return message.request != null && !message.request.write_lane && !message.request.is_data
+        && message.opcode == IOCB_DAT_READ_DATA && read_data_held.exists(message.request.line);
+  endfunction
+
+  function void hold_grants(bit [41:0] line);
+    grant_held[line] = 1;
+  endfunction
+
+  function void release_grants(bit [41:0] line);
+    grant_held.delete(line);
+    mark(get_line(line));
+  endfunction
+
+  function void hold_reads(bit [41:0] line);
+    read_held[line] = 1;
+  endfunction
+
+  function void release_reads(bit [41:0] line);
+    read_held.delete(line);
+    mark(get_line(line));
+  endfunction
+
+  function void hold_read_data(bit [41:0] line);
+    read_data_held[line] = 1;
+  endfunction
+
+  function void release_read_data(bit [41:0] line);
+    read_data_held.delete(line);
+  endfunction
+
+  function void hold_write_backs(bit [41:0] line);
+    write_back_held[line] = 1;
+  endfunction
+
+  function void release_write_backs(bit [41:0] line);
+    write_back_held.delete(line);
+    while (late_data.size() > 0) begin
+      home_request request = late_data[0];
+      if (write_back_held.exists(request.line) && !request.comp
+          && request.opcode inside {IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL}) break;
+      void'(late_data.pop_front());
+      apply_data(request);
+    end
+  endfunction
+
+  function void retry_next(bit [41:0] line);
+    retry_next_request[line] = 1;
+  endfunction
+
+  function void hold_credit_grant(bit [41:0] line);
+    credit_grant_held[line] = 1;
+  endfunction
+
+  function void release_credit_grant(bit [41:0] line);
+    credit_grant_held.delete(line);
+    if (!held_credit_grants.exists(line)) return;
+    credit_grant_due[now + 1].push_back(held_credit_grants[line]);
+    held_credit_grants.delete(line);
+  endfunction
+
+  function void hold_credits(home_channel_e channel);
+    credit_held[channel] = 1;
+  endfunction
+
+  function void release_credits(home_channel_e channel);
+    credit_held[channel] = 0;
+  endfunction
+
   // END OF TEST
   function bit check_end();
     bit ok = errors == 0;
@@ -1313,6 +1520,18 @@ class home_model;
           $display("home model: line %h left with owner %s, %0d requests waiting, CPU operation %0d",
                    line, lines[line].owner.name(), lines[line].waiting.size(), lines[line].active != null);
       end
+    end
+    if (held_credit_grants.size() > 0) begin
+      ok = 0;
+      $display("home model: %0d credit grants held back and never sent", held_credit_grants.size());
+    end
+    if (late_data.size() > 0) begin
+      ok = 0;
+      $display("home model: %0d data messages from the bridge held back and never applied", late_data.size());
+    end
+    if (inject_queue.size() > 0) begin
+      ok = 0;
+      $display("home model: %0d injected message sets never sent", inject_queue.size());
     end
     if (snoops_out.size() > 0 || due_list.size() > 0 || reverse_batch.size() > 0 || reverse_release.size() > 0
         || cpu_incoming.size() > 0 || credit_grant_due.size() > 0) begin

@@ -45,6 +45,27 @@ typedef struct packed {
   bit [63:0] token;
 } ordered_write;
 
+// Fabric messages as the home sees them, for directed tests
+typedef enum int {
+  HOME_LOG_RREQ,                        // read lane request from the bridge
+  HOME_LOG_WREQ,                        // write lane request from the bridge
+  HOME_LOG_DAT_IN,                      // data message from the bridge
+  HOME_LOG_RSP_IN,                      // response from the bridge
+  HOME_LOG_SNP_OUT,                     // snoop to the bridge
+  HOME_LOG_RSP_OUT,                     // response to the bridge
+  HOME_LOG_DAT_OUT                      // data message to the bridge
+} home_log_e;
+
+class home_event;
+  int        cycle;
+  home_log_e kind;
+  bit [3:0]  opcode;
+  bit [8:0]  txn;
+  bit [41:0] line;
+  bit        allow_retry;
+  bit [511:0] data;
+endclass
+
 class home_request;
   bit         is_data;                  // outbound data message rather than a request
   bit         write_lane;
@@ -158,4 +179,11 @@ class home_message;
   home_request request;
   home_line    target;
   home_grant   grant;
+endclass
+
+// Messages that leave together in one cycle, any of them null
+class home_inject_set;
+  home_message snoop;
+  home_message response;
+  home_message data;
 endclass
