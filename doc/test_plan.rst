@@ -347,10 +347,9 @@ Tests
        150 to 300 cycles late. Eight granted stream heads are stolen at once,
        and all eight held write-backs must leave on reserved credits between
        two credit returns, with every snoop answered within 24 cycles (plan
-       review case S6, model finding P10). Both tests fail at present and are
-       listed in ``dv/known_issues.list``, because the bridge sends B and
-       answers the snoop before the write-back of a write that has no
-       unreserved credit.
+       review case S6, model finding P10). A write that has no unreserved
+       credit must stay granted, so that its snoop is held and its B waits
+       for the write-back.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
