@@ -288,6 +288,7 @@ class iocb_ref_model;
     record = device_txn[int'(txn)];
     device_txn.delete(int'(txn));
     record.committed = 1;
+    record.commit_cycle = cycle;
     commits++;
     foreach (uncommitted[n]) begin
       if (uncommitted[n] == record) begin
