@@ -135,6 +135,87 @@ Tests
      - hold, release, miss, marks, commit in the decision cycle, parking,
        response stalls, reset with parked snoops
 
+Far atomics
+-----------
+
+The home model performs ADD, SWAP and CAS on its own memory. An ATOMIC waits
+for its latency and then, like any request, for every CPU operation on its
+line to finish, so no CPU holds the line while it changes. The home answers
+ATOMIC_RESULT with the old value in the operand lanes and random bytes
+elsewhere, and it can inject an error code or poison per line. With an error
+code it leaves memory unchanged, and with AW poison it poisons the line. A
+test can hold the reads of chosen lines at the home and release them one at a
+time.
+
+The reference model knows the old value when the AW is accepted, because the
+writes and atomics of one line reach the home in order of acceptance. It
+checks every ATOMIC message (opcode, mask, operand bytes, zero bytes outside
+the mask, poison, ``comp``, a read tracker transaction ID), and it checks that
+the message leaves only after every older write and atomic of its stream, of
+its line and ahead of a barrier has committed. The atomic commits when its
+ATOMIC_RESULT arrives, so a younger write of its stream or line that commits
+earlier fails. The scoreboard expects one B and one R beat in the R order of
+the ID at the AW's acceptance, and fails an R beat that is valid before the B
+handshake. A barrier's B fails while anything accepted before it is still
+uncommitted.
+
+A compare-and-swap may be marked so that its compare value is set to the old
+value at acceptance, so hits and misses are both covered. Such an atomic does
+not send W ahead of its AW.
+
+The timeout test sets ``TIMEOUT`` to 1 and makes the home answer after 1,400
+cycles. The model lets younger writes of the stream pass the atomic from two
+tick periods after its ATOMIC message, since the timeout falls somewhere in
+the third period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - What is checked
+   * - top_atomic_forms_small, _mid
+     - every opcode at every legal size and every aligned offset of a line,
+       compare-and-swap hits and misses, adds that wrap, WSTRB ignored, reads
+       of the same lines by the same IDs
+   * - top_atomic_broken_small, _mid
+     - AWLEN above 0, WRAP, FIXED, bad sizes, misaligned addresses,
+       compare-and-swap wider than the bus, AxSIZE above the bus, unmapped and
+       device regions, each with B, one R beat with zero data and the
+       UNSUPPORTED and UNMAPPED counts
+   * - top_atomic_errors_small, _mid
+     - every error code and poison on ATOMIC_RESULT, both together, poisoned
+       lines, AW poison, both settings of ``CTRL.POISON_SLVERR``, the READ,
+       POISON_IN and POISON_OUT counts and the logged address, ID and tag
+   * - top_atomic_timeout_small, _mid
+     - B and R SLVERR at the timeout, a younger write of the stream passing
+       it, READ_TIMEOUT counted once and logged, the late result dropped with
+       no log entry, and the next atomic of the line seeing the late one
+   * - top_atomic_order_small, _mid
+     - B and R order with writes and reads of the same IDs and lines, R held
+       back and B ready as low as 10%
+   * - top_atomic_observe_small, _mid
+     - token swaps between token writes of one stream to other lines, with
+       both CPUs checking that a newer token never shows beside an older one
+       missing
+   * - top_atomic_barrier_small, _mid
+     - atomics before and after barriers while other IDs write with slow
+       grants
+   * - top_atomic_steal_small, _mid
+     - CPUs holding the line of an atomic that waits at the home or behind an
+       older write of its line, and a snoop of that line
+   * - top_atomic_trackers_mid
+     - reads of ID 1 hold 31 of the 32 read trackers, a two-line burst of ID 2
+       takes the last, an atomic of ID 2 arrives, and the reads of ID 1 are
+       answered one every 80 cycles. The burst's second line must ask before
+       the atomic is sent, and everything must drain (review case S2).
+   * - top_atomic_random_small, _mid, _full
+     - random traffic with 5% of writes as atomics, 3% AW poison, 3% barriers
+       and a CPU stealing recent lines, one page per stream
+   * - top_atomic_directed_full
+     - the directed atomic tests above except the tracker case, one after
+       another in one run
+
 Corner cases of the requirements
 --------------------------------
 

@@ -26,6 +26,7 @@ class iocb_axi_burst;
   bit [511:0] wdata[$];
   bit [63:0]  wstrb[$];
   int         w_lead;                   // W may start before AW when set
+  bit         cas_match;                // compare value set to the old value at acceptance
 
   // Filled at acceptance
   longint     accept_order;
@@ -130,6 +131,49 @@ class iocb_axi_burst;
       wdata.push_back(value);
       wstrb.push_back(strobes);
     end
+  endfunction
+
+  // ATOMICS
+  function bit is_atomic();
+    return is_write && opcode inside {IOCB_AXOP_ATOMIC_ADD, IOCB_AXOP_ATOMIC_SWAP, IOCB_AXOP_ATOMIC_CAS};
+  endfunction
+
+  // Bytes of the operands: S for add and swap, 2S for compare-and-swap.
+  function int atomic_bytes();
+    return (opcode == IOCB_AXOP_ATOMIC_CAS) ? 2 * size_bytes() : size_bytes();
+  endfunction
+
+  function bit atomic_form_ok();
+    int operand = size_bytes();
+    if (len != 0 || burst != IOCB_BURST_INCR) return 0;
+    if (opcode == IOCB_AXOP_ATOMIC_CAS) begin
+      if (!(operand inside {4, 8, 16}) || 2 * operand > bus_bytes) return 0;
+    end else if (!(operand inside {4, 8})) begin
+      return 0;
+    end
+    return addr % atomic_bytes() == 0;
+  endfunction
+
+  function bit [63:0] atomic_mask();
+    bit [63:0] mask;
+    for (int index = 0; index < atomic_bytes(); index++) mask[(int'(addr % 64) + index) % 64] = 1'b1;
+    return mask;
+  endfunction
+
+  // Operand 0 is the add, swap or compare value, operand 1 the swap value
+  // of compare-and-swap.
+  function bit [127:0] atomic_operand(int index);
+    bit [127:0] value;
+    int lane = int'(addr % bus_bytes) + index * size_bytes();
+    for (int offset = 0; offset < size_bytes() && offset < 16; offset++)
+      value[8*offset+:8] = wdata[0][8*((lane+offset)%bus_bytes)+:8];
+    return value;
+  endfunction
+
+  function void set_atomic_operand(int index, bit [127:0] value);
+    int lane = int'(addr % bus_bytes) + index * size_bytes();
+    for (int offset = 0; offset < size_bytes() && offset < 16; offset++)
+      wdata[0][8*((lane+offset)%bus_bytes)+:8] = value[8*offset+:8];
   endfunction
 
   function string describe();

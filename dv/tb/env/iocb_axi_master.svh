@@ -15,6 +15,7 @@ class iocb_axi_master;
   iocb_axi_burst ar_queue[$];
   bit            aw_accepted[int];
   int            w_beat;
+  int            r_valid_first = -1;     // first cycle of RVALID for the beat on offer
 
   bit aw_valid;
   bit w_valid;
@@ -57,6 +58,7 @@ class iocb_axi_master;
     ar_queue.delete();
     aw_accepted.delete();
     w_beat = 0;
+    r_valid_first = -1;
     aw_valid = 0;
     w_valid = 0;
     ar_valid = 0;
@@ -113,11 +115,13 @@ class iocb_axi_master;
     if (vif.bvalid && vif.bready) begin
       scoreboard.b_seen(int'(vif.bid), vif.bresp, cycle);
     end
+    if (vif.rvalid && r_valid_first < 0) r_valid_first = cycle;
     if (vif.rvalid && vif.rready) begin
       r_beats++;
       if (r_first_cycle < 0) r_first_cycle = cycle;
       r_last_cycle = cycle;
-      scoreboard.r_seen(int'(vif.rid), vif.rdata, vif.rresp, vif.rlast, vif.ruser, cycle);
+      scoreboard.r_seen(int'(vif.rid), vif.rdata, vif.rresp, vif.rlast, vif.ruser, cycle, r_valid_first);
+      r_valid_first = -1;
     end
 
     // WRITE ADDRESS

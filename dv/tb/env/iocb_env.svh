@@ -84,6 +84,7 @@ class iocb_env;
       in_reset = 0;
       reset_done_cycle = cycle;
     end
+    model.cycle = cycle;
     master.tick(cycle);
     if (trace) trace_fabric();
 
@@ -98,6 +99,18 @@ class iocb_env;
       string message = model.commit_seen(fabric_vif.m_fab_dat_addr, fabric_vif.m_fab_dat_opcode,
                                          fabric_vif.m_fab_dat_mask, fabric_vif.m_fab_dat_data,
                                          fabric_vif.m_fab_dat_poison);
+      if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+    end
+    if (fabric_vif.m_fab_dat_valid && fabric_vif.m_fab_dat_opcode == IOCB_DAT_ATOMIC) begin
+      string message = model.atomic_seen(fabric_vif.m_fab_dat_addr, fabric_vif.m_fab_dat_atomic,
+                                         fabric_vif.m_fab_dat_mask, fabric_vif.m_fab_dat_data,
+                                         fabric_vif.m_fab_dat_poison, fabric_vif.m_fab_dat_comp,
+                                         fabric_vif.m_fab_dat_txn);
+      if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+    end
+    if (fabric_vif.m_fab_link_req && fabric_vif.m_fab_link_ack && fabric_vif.s_fab_dat_valid
+        && fabric_vif.s_fab_dat_opcode == IOCB_DAT_ATOMIC_RESULT) begin
+      string message = model.atomic_result_seen(fabric_vif.s_fab_dat_txn);
       if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
     end
     if (fabric_vif.m_fab_rsp_valid && fabric_vif.m_fab_rsp_opcode == IOCB_RSP_SNOOP_RELEASED)
@@ -236,6 +249,21 @@ class iocb_env;
   function void inject_read_poison(bit [41:0] line);
     cfg.set_read_poison(line);
     model.read_poison[line] = 1;
+  endfunction
+
+  function void inject_atomic_error(bit [41:0] line, bit [1:0] code);
+    cfg.set_atomic_error(line, code);
+    model.atomic_error[line] = code;
+  endfunction
+
+  function void inject_atomic_poison(bit [41:0] line);
+    cfg.set_atomic_poison(line);
+    model.atomic_poison[line] = 1;
+  endfunction
+
+  // The test makes the home answer atomics of the line after TIMEOUT.
+  function void expect_atomic_timeout(bit [41:0] line);
+    model.atomic_timeout[line] = 1;
   endfunction
 
   // END OF TEST

@@ -11,6 +11,17 @@ class iocb_write_record;
   bit [63:0]  mask;
   bit [511:0] data;
   bit         poison;                   // line is poisoned after this write
+
+  // Far atomics
+  bit [3:0]   atomic;                   // AxUSER opcode, zero for a write
+  iocb_axi_burst burst;
+  bit [127:0] old_value;
+  bit         old_poison;               // ATOMIC_RESULT carries poison
+  bit [1:0]   fabric_error;             // error code of ATOMIC_RESULT
+  bit         sent;
+  int         sent_cycle;
+  bit [8:0]   txn;
+  bit         times_out;                // the home answers after the bridge gives up
 endclass
 
 class iocb_region;
@@ -38,11 +49,19 @@ class iocb_ref_model;
   bit [1:0]   grant_error[bit [41:0]];
   bit [1:0]   read_error[bit [41:0]];
   bit         read_poison[bit [41:0]];
+  bit [1:0]   atomic_error[bit [41:0]];
+  bit         atomic_poison[bit [41:0]];
+  bit         atomic_timeout[bit [41:0]];
+  int         timeout_cycles;           // two tick periods, the earliest timeout
 
+  int         cycle;
   longint     order_counter;
   iocb_write_record uncommitted[$];     // in order of acceptance
   longint     barriers[$];
   int         commits;
+  iocb_write_record atomic_records[int];   // by burst serial
+  iocb_write_record atomics_sent[int];     // by transaction ID
+  int         atomics_done;
 
   function new(home_model home, int bus_bytes, int id_width);
     this.home = home;
@@ -89,6 +108,7 @@ class iocb_ref_model;
     if (burst.crosses_page()) return 1;
     if (burst.burst == IOCB_BURST_WRAP && !burst.wrap_length_legal()) return 1;
     if (burst.size_bytes() > bus_bytes) return 1;
+    if (burst.is_atomic()) return !burst.atomic_form_ok() || decode(burst.addr) == IOCB_RTYPE_DEVICE;
     if (burst.is_write) return !(burst.opcode inside {IOCB_AXOP_NORMAL, IOCB_AXOP_BARRIER});
     return burst.opcode != IOCB_AXOP_NORMAL;
   endfunction
@@ -129,6 +149,7 @@ class iocb_ref_model;
     result = local_result(burst);
     if (result == IOCB_RESP_OKAY && burst.opcode == IOCB_AXOP_BARRIER) barriers.push_back(burst.accept_order);
     if (result != IOCB_RESP_OKAY || burst.opcode == IOCB_AXOP_BARRIER) return result;
+    if (burst.is_atomic()) return atomic_accepted(burst, cycle);
     foreach (burst.ops[n]) begin
       iocb_line_op op = burst.ops[n];
       iocb_write_record record = new();
@@ -157,6 +178,177 @@ class iocb_ref_model;
     return result;
   endfunction
 
+  // ATOMICS
+  // The home applies the writes and atomics of a line in order of
+  // acceptance, so the old value is known when the atomic is accepted. A
+  // compare-and-swap marked cas_match gets the old value as its compare
+  // value here, before its W beat leaves.
+  function bit [1:0] atomic_accepted(iocb_axi_burst burst, int cycle);
+    iocb_write_record record = new();
+    bit [41:0]  line = burst.addr[47:6];
+    int         offset = int'(burst.addr[5:0]);
+    int         operand = burst.size_bytes();
+    bit [511:0] value;
+    bit         poison;
+    bit [127:0] new_value;
+    bit         write = 1;
+
+    touch(line);
+    version(line, versions(line), value, poison);
+    for (int index = 0; index < operand; index++) record.old_value[8*index+:8] = value[8*(offset+index)+:8];
+    if (burst.opcode == IOCB_AXOP_ATOMIC_CAS && burst.cas_match) burst.set_atomic_operand(0, record.old_value);
+
+    case (burst.opcode)
+      IOCB_AXOP_ATOMIC_ADD: new_value = record.old_value + burst.atomic_operand(0);
+      IOCB_AXOP_ATOMIC_SWAP: new_value = burst.atomic_operand(0);
+      default: begin
+        write = record.old_value == burst.atomic_operand(0);
+        new_value = burst.atomic_operand(1);
+      end
+    endcase
+
+    record.line = line;
+    record.id = burst.id;
+    record.tag = burst.tag;
+    record.ido = burst.ido;
+    record.relaxed = burst.relaxed;
+    record.serial = burst.serial;
+    record.order = burst.accept_order;
+    record.accept_cycle = cycle;
+    record.atomic = burst.opcode;
+    record.burst = burst;
+    record.fabric_error = atomic_error.exists(line) ? atomic_error[line] : IOCB_FAB_OK;
+    record.old_poison = poison || atomic_poison.exists(line);
+    record.times_out = atomic_timeout.exists(line);
+
+    // A result with an error code leaves the line untouched in the home.
+    record.poison = poison;
+    if (record.fabric_error == IOCB_FAB_OK) begin
+      record.poison = poison || burst.poison;
+      if (write) begin
+        for (int index = 0; index < operand; index++) begin
+          record.mask[offset+index] = 1'b1;
+          record.data[8*(offset+index)+:8] = new_value[8*index+:8];
+        end
+      end
+    end
+
+    history[line].push_back(record);
+    uncommitted.push_back(record);
+    atomic_records[burst.serial] = record;
+    if (record.times_out) return IOCB_RESP_SLVERR;
+    return (record.fabric_error == IOCB_FAB_OK) ? IOCB_RESP_OKAY : fabric_response(record.fabric_error);
+  endfunction
+
+  // A timed-out atomic counts as committed from its timeout, which comes
+  // two to three tick periods after it was sent.
+  function bit settled(iocb_write_record record);
+    return record.committed || (record.times_out && record.sent && cycle >= record.sent_cycle + timeout_cycles);
+  endfunction
+
+  function iocb_write_record first_open();
+    foreach (uncommitted[n]) if (!settled(uncommitted[n])) return uncommitted[n];
+    return null;
+  endfunction
+
+  function string atomic_seen(bit [41:0] line, bit [3:0] opcode, bit [63:0] mask, bit [511:0] data, bit poison,
+                              bit comp, bit [8:0] txn);
+    iocb_write_record record;
+    iocb_axi_burst burst;
+    string order;
+
+    if (!txn[IOCB_TXN_READ_BIT]) return $sformatf("ATOMIC to line %h on write txn %h", line, txn);
+    if (atomics_sent.exists(int'(txn))) return $sformatf("ATOMIC to line %h reuses txn %h of an unanswered atomic", line, txn);
+    record = oldest_open(line);
+    if (record == null || record.atomic == 0)
+      return $sformatf("ATOMIC to line %h, whose oldest uncommitted access is not an atomic", line);
+    if (record.sent)
+      return $sformatf("ATOMIC to line %h before the result of the older atomic on txn %h", line, record.txn);
+    burst = record.burst;
+    record.sent = 1;
+    record.sent_cycle = cycle;
+    record.txn = txn;
+    atomics_sent[int'(txn)] = record;
+
+    if (opcode != record.atomic)
+      return $sformatf("ATOMIC to line %h has opcode %0d, expected %0d for %s", line, opcode, record.atomic,
+                       burst.describe());
+    if (mask != burst.atomic_mask())
+      return $sformatf("ATOMIC to line %h has mask %h, expected %h", line, mask, burst.atomic_mask());
+    if (poison != burst.poison)
+      return $sformatf("ATOMIC to line %h has poison %0d, expected %0d", line, poison, burst.poison);
+    if (comp) return $sformatf("ATOMIC to line %h has comp set", line);
+    if ((data & ~mask_bits(mask)) != 0)
+      return $sformatf("ATOMIC to line %h carries nonzero bytes outside its mask: %h", line, data & ~mask_bits(mask));
+    for (int index = 0; index < burst.atomic_bytes(); index++) begin
+      int offset = int'(burst.addr[5:0]) + index;
+      bit [7:0] expected = burst.atomic_operand(index / burst.size_bytes()) >> (8 * (index % burst.size_bytes()));
+      if (data[8*offset+:8] != expected)
+        return $sformatf("ATOMIC to line %h carries %h in byte %0d, expected %h", line, data[8*offset+:8], offset,
+                         expected);
+    end
+
+    order = order_check(record);
+    if (order != "") return {"ATOMIC ", order};
+    return "";
+  endfunction
+
+  // The atomic commits when its result arrives.
+  function string atomic_result_seen(bit [8:0] txn);
+    iocb_write_record record;
+    if (!atomics_sent.exists(int'(txn))) return $sformatf("ATOMIC_RESULT on txn %h with no atomic outstanding", txn);
+    record = atomics_sent[int'(txn)];
+    atomics_sent.delete(int'(txn));
+    record.committed = 1;
+    atomics_done++;
+    foreach (uncommitted[n]) begin
+      if (uncommitted[n] == record) begin
+        uncommitted.delete(n);
+        break;
+      end
+    end
+    return "";
+  endfunction
+
+  function iocb_write_record oldest_open(bit [41:0] line);
+    if (!history.exists(line)) return null;
+    foreach (history[line][k]) if (!settled(history[line][k])) return history[line][k];
+    return null;
+  endfunction
+
+  // Stream order and barriers for a write or atomic that commits or is
+  // sent now.
+  function string order_check(iocb_write_record record);
+    iocb_write_record first;
+    if (!record.relaxed) begin
+      foreach (uncommitted[n]) begin
+        iocb_write_record older = uncommitted[n];
+        if (older.order >= record.order) break;
+        if (settled(older)) continue;
+        if (older.id == record.id && (!record.ido || older.tag == record.tag))
+          return $sformatf("of id %0h tag %0h to line %h went before an older %s of its stream to line %h",
+                           record.id, record.tag, record.line, (older.atomic != 0) ? "atomic" : "write", older.line);
+      end
+    end
+    first = first_open();
+    foreach (barriers[n]) begin
+      if (barriers[n] < record.order && first != null && first.order < barriers[n])
+        return $sformatf("to line %h went past a barrier with line %h still uncommitted ahead of it",
+                         record.line, first.line);
+    end
+    return "";
+  endfunction
+
+  // A barrier answers on B only once everything accepted before it has
+  // committed.
+  function string barrier_done(iocb_axi_burst burst);
+    iocb_write_record first = first_open();
+    if (first != null && first.order < burst.accept_order)
+      return $sformatf("B of barrier %s with the %s to line %h accepted before it still uncommitted",
+                       burst.describe(), (first.atomic != 0) ? "atomic" : "write", first.line);
+    return "";
+  endfunction
+
   // COMMITS
   // A write-back with comp 0 commits the oldest uncommitted write of its
   // line, because writes to one line commit in order of acceptance.
@@ -170,7 +362,7 @@ class iocb_ref_model;
 
     if (history.exists(line)) begin
       foreach (history[line][k]) begin
-        if (!history[line][k].committed) begin
+        if (!settled(history[line][k])) begin
           index = k;
           break;
         end
@@ -178,6 +370,8 @@ class iocb_ref_model;
     end
     if (index < 0) return $sformatf("write-back of line %h with no uncommitted write", line);
     record = history[line][index];
+    if (record.atomic != 0)
+      return $sformatf("write-back of line %h before the older atomic to it has committed", line);
     record.committed = 1;
     commits++;
     foreach (uncommitted[n]) begin
@@ -200,19 +394,9 @@ class iocb_ref_model;
       return $sformatf("write-back of line %h carries %h, expected %h", line, data & checked, expected & checked);
 
     // ORDER
-    if (!record.relaxed) begin
-      foreach (uncommitted[n]) begin
-        iocb_write_record older = uncommitted[n];
-        if (older.order >= record.order) break;
-        if (older.id == record.id && (!record.ido || older.tag == record.tag))
-          return $sformatf("write of id %0h tag %0h to line %h committed before an older write of its stream to line %h",
-                           record.id, record.tag, line, older.line);
-      end
-    end
-    foreach (barriers[n]) begin
-      if (barriers[n] < record.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
-        return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
-                         line, uncommitted[0].line);
+    begin
+      string order = order_check(record);
+      if (order != "") return {"write ", order};
     end
     return "";
   endfunction
@@ -318,6 +502,8 @@ class iocb_ref_model;
     b_done.delete();
     uncommitted.delete();
     barriers.delete();
+    atomic_records.delete();
+    atomics_sent.delete();
     return mismatches;
   endfunction
 endclass

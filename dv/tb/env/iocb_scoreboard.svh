@@ -24,6 +24,7 @@ class iocb_scoreboard;
   iocb_write_expect b_expect[int][$];
   iocb_read_expect  r_expect[int][$];
   int               r_burst_id = -1;    // ID of the R burst in progress
+  int               b_cycle[int];       // B handshake of each atomic, by serial
 
   // Counts for the tests
   int writes_accepted;
@@ -33,6 +34,10 @@ class iocb_scoreboard;
   int r_poisoned_lines;
   int r_error_lines;
   int r_exact_lines;
+  int atomics_accepted;
+  int atomic_r_beats;
+  int atomic_poisoned;
+  int atomic_errors;
 
   function new(iocb_ref_model model);
     this.model = model;
@@ -54,6 +59,7 @@ class iocb_scoreboard;
   function void forget();
     b_expect.delete();
     r_expect.delete();
+    b_cycle.delete();
     r_burst_id = -1;
   endfunction
 
@@ -64,6 +70,15 @@ class iocb_scoreboard;
     expect_b.resp = model.write_accepted(burst, cycle);
     b_expect[burst.id].push_back(expect_b);
     writes_accepted++;
+
+    // An atomic takes its R slot when its AW is accepted.
+    if (burst.is_atomic()) begin
+      iocb_read_expect expect_r = new();
+      expect_r.burst = burst;
+      expect_r.local_resp = model.local_result(burst);
+      r_expect[burst.id].push_back(expect_r);
+      atomics_accepted++;
+    end
   endfunction
 
   function void read_accepted(iocb_axi_burst burst, int cycle);
@@ -91,10 +106,21 @@ class iocb_scoreboard;
     if (resp != expect_b.resp)
       error($sformatf("cycle %0d: B resp %0d for %s, expected %0d", cycle, resp,
                       expect_b.burst.describe(), expect_b.resp));
+    if (expect_b.burst.is_atomic()) begin
+      b_cycle[expect_b.burst.serial] = cycle;
+      if (model.atomic_records.exists(expect_b.burst.serial)
+          && !model.settled(model.atomic_records[expect_b.burst.serial]))
+        error($sformatf("cycle %0d: B of %s before its ATOMIC_RESULT or timeout", cycle, expect_b.burst.describe()));
+    end
+    if (expect_b.burst.opcode == IOCB_AXOP_BARRIER && model.local_result(expect_b.burst) == IOCB_RESP_OKAY) begin
+      string message = model.barrier_done(expect_b.burst);
+      if (message != "") error($sformatf("cycle %0d: %s", cycle, message));
+    end
   endfunction
 
   // READ DATA
-  function void r_seen(int id, bit [511:0] data, bit [1:0] resp, bit last, bit user, int cycle);
+  function void r_seen(int id, bit [511:0] data, bit [1:0] resp, bit last, bit user, int cycle,
+                       int valid_cycle = -1);
     iocb_read_expect expect_r;
     iocb_axi_burst   burst;
     iocb_line_op     op;
@@ -110,6 +136,13 @@ class iocb_scoreboard;
     end
     expect_r = r_expect[id][0];
     burst = expect_r.burst;
+    if (burst.is_write) begin
+      atomic_r_seen(expect_r, data, resp, last, user, cycle, valid_cycle);
+      void'(r_expect[id].pop_front());
+      r_burst_id = -1;
+      r_bursts++;
+      return;
+    end
     op = burst.ops[expect_r.op];
     if (expect_r.beat == op.first_beat) begin
       expect_r.op_first_cycle = cycle;
@@ -143,6 +176,61 @@ class iocb_scoreboard;
       r_bursts++;
     end else begin
       expect_r.beat++;
+    end
+  endfunction
+
+  // The single R beat of an atomic carries the old value in the lanes of
+  // the S bytes at the address and leaves after the B handshake.
+  function void atomic_r_seen(iocb_read_expect expect_r, bit [511:0] data, bit [1:0] resp, bit last, bit user,
+                              int cycle, int valid_cycle);
+    iocb_axi_burst    burst = expect_r.burst;
+    iocb_write_record record;
+    string            where = $sformatf("cycle %0d: R of atomic %s", cycle, burst.describe());
+    bit [1:0]         expected_resp = expect_r.local_resp;
+    bit               expected_user = 0;
+    bit [127:0]       expected_value = '0;
+    bit               check_data = 1;
+    int               lane = int'(burst.addr % burst.bus_bytes);
+
+    atomic_r_beats++;
+    if (!last) error($sformatf("%s: RLAST low on its only beat", where));
+    if (!b_cycle.exists(burst.serial))
+      error($sformatf("%s: R beat before the B handshake", where));
+    else if (valid_cycle >= 0 && valid_cycle <= b_cycle[burst.serial])
+      error($sformatf("%s: RVALID from cycle %0d, B handshake in cycle %0d", where, valid_cycle,
+                      b_cycle[burst.serial]));
+
+    if (expect_r.local_resp == IOCB_RESP_OKAY) begin
+      record = model.atomic_records[burst.serial];
+      expected_value = record.old_value;
+      if (record.times_out) begin
+        expected_resp = IOCB_RESP_SLVERR;
+        expected_value = '0;
+      end else if (record.fabric_error != IOCB_FAB_OK) begin
+        expected_resp = iocb_ref_model::fabric_response(record.fabric_error);
+        check_data = 0;
+        atomic_errors++;
+      end else if (record.old_poison) begin
+        expected_resp = model.poison_slverr ? IOCB_RESP_SLVERR : IOCB_RESP_OKAY;
+        expected_user = !model.poison_slverr;
+        check_data = !model.poison_slverr;
+        atomic_poisoned++;
+      end
+    end
+
+    if (resp != expected_resp || user != expected_user)
+      error($sformatf("%s: resp %0d ruser %0d, expected %0d and %0d", where, resp, user, expected_resp,
+                      expected_user));
+    if (!check_data) return;
+    for (int index = 0; index < burst.size_bytes(); index++) begin
+      bit [7:0] seen = data[8*((lane+index)%burst.bus_bytes)+:8];
+      if (seen != expected_value[8*index+:8]) begin
+        bit [127:0] value = '0;
+        for (int offset = 0; offset < burst.size_bytes(); offset++)
+          value[8*offset+:8] = data[8*((lane+offset)%burst.bus_bytes)+:8];
+        error($sformatf("%s: old value %h, expected %h", where, value, expected_value));
+        return;
+      end
     end
   endfunction
 

@@ -12,6 +12,7 @@ class iocb_traffic;
   int barrier_percent = 0;
   int nosnoop_percent = 20;
   int w_lead_percent = 30;
+  int atomic_percent = 0;               // of writes, legal far atomics
 endclass
 
 class iocb_test;
@@ -104,12 +105,49 @@ class iocb_test;
     burst.relaxed = chance(traffic.relaxed_percent);
     burst.ido = chance(traffic.ido_percent);
     burst.nosnoop = chance(traffic.nosnoop_percent);
+    // The knob draws nothing when it is off, so other tests keep their traffic.
+    if (is_write && traffic.atomic_percent > 0 && chance(traffic.atomic_percent)) begin
+      iocb_axi_burst atomic = random_atomic(id, base, pages);
+      atomic.tag = burst.tag;
+      atomic.relaxed = burst.relaxed;
+      atomic.ido = burst.ido;
+      atomic.nosnoop = burst.nosnoop;
+      atomic.poison = chance(traffic.poison_percent);
+      return atomic;
+    end
     if (is_write) begin
       burst.poison = chance(traffic.poison_percent);
       if (chance(traffic.barrier_percent)) burst.opcode = IOCB_AXOP_BARRIER;
       burst.w_lead = chance(traffic.w_lead_percent);
       burst.fill(chance(traffic.partial_percent) ? int'($urandom_range(100, 0)) : 100);
     end
+    return burst;
+  endfunction
+
+  // ATOMICS
+  function iocb_axi_burst atomic_burst(int id, bit [47:0] addr, bit [3:0] opcode, int size);
+    iocb_axi_burst burst = make_burst(1, id, addr, 0, size);
+    burst.opcode = opcode;
+    burst.fill(int'($urandom_range(100, 0)));
+    return burst;
+  endfunction
+
+  // Largest AWSIZE of a compare-and-swap on this bus.
+  function int cas_size_max();
+    int size = $clog2(env.bus_bytes / 2);
+    return (size > 4) ? 4 : size;
+  endfunction
+
+  // A legal atomic at a random aligned address of the window. Half of the
+  // compare-and-swaps get the old value as compare value.
+  function iocb_axi_burst random_atomic(int id, bit [47:0] base, int pages);
+    bit [3:0] opcode = 4'(IOCB_AXOP_ATOMIC_ADD + $urandom_range(2, 0));
+    int size = (opcode == IOCB_AXOP_ATOMIC_CAS) ? int'($urandom_range(cas_size_max(), 2))
+                                                 : int'($urandom_range(3, 2));
+    int bytes = (opcode == IOCB_AXOP_ATOMIC_CAS) ? 2 << size : 1 << size;
+    bit [47:0] addr = (base + 48'($urandom_range(pages * 4096 - 1, 0))) & ~48'(bytes - 1);
+    iocb_axi_burst burst = atomic_burst(id, addr, opcode, size);
+    if (opcode == IOCB_AXOP_ATOMIC_CAS && chance(50)) burst.cas_match = 1;
     return burst;
   endfunction
 

@@ -20,6 +20,17 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
+    "atomic_forms": begin iocb_test_atomic_forms test = new(env); return test; end
+    "atomic_broken": begin iocb_test_atomic_broken test = new(env); return test; end
+    "atomic_errors": begin iocb_test_atomic_errors test = new(env); return test; end
+    "atomic_timeout": begin iocb_test_atomic_timeout test = new(env); return test; end
+    "atomic_order": begin iocb_test_atomic_order test = new(env); return test; end
+    "atomic_observe": begin iocb_test_atomic_observe test = new(env); return test; end
+    "atomic_barrier": begin iocb_test_atomic_barrier test = new(env); return test; end
+    "atomic_steal": begin iocb_test_atomic_steal test = new(env); return test; end
+    "atomic_trackers": begin iocb_test_atomic_trackers test = new(env); return test; end
+    "atomic_random": begin iocb_test_atomic_random test = new(env); return test; end
+    "atomic_directed": begin iocb_test_atomic_directed test = new(env); return test; end
     default: return null;
   endcase
 endfunction

@@ -8,6 +8,8 @@ class home_config;
   int own_latency_max = 40;
   int mem_latency_min = 20;
   int mem_latency_max = 40;
+  int atomic_latency_min = 20;          // ATOMIC arrival to the operation, before waiting for CPUs
+  int atomic_latency_max = 40;
   int cpu_latency_min = 2;
   int cpu_latency_max = 8;
   int steal_hold_min = 1;
@@ -38,6 +40,11 @@ class home_config;
   bit [1:0] read_error[bit [41:0]];
   bit [1:0] completion_error[bit [41:0]];
   bit       read_poison[bit [41:0]];
+  bit [1:0] atomic_error[bit [41:0]];
+  bit       atomic_poison[bit [41:0]];
+
+  // READS HELD UNTIL THE TEST RELEASES THEM
+  bit       hold_reads[bit [41:0]];
 
   function new();
     foreach (home_table[index]) home_table[index] = 0;
@@ -73,6 +80,14 @@ class home_config;
 
   function void set_read_poison(bit [41:0] line);
     read_poison[line] = 1;
+  endfunction
+
+  function void set_atomic_error(bit [41:0] line, bit [1:0] code);
+    atomic_error[line] = code;
+  endfunction
+
+  function void set_atomic_poison(bit [41:0] line);
+    atomic_poison[line] = 1;
   endfunction
 
   static function int pick(int low, int high);

@@ -27,6 +27,7 @@ class home_model;
   int link_ups;
   int reverse_batches;
   int reserved_data_messages;
+  int atomics_behind_cpu;               // atomics that found a CPU operation on their line
 
   int now;
 
@@ -48,6 +49,7 @@ class home_model;
   home_request write_waiting[16][$];
   home_request reverse_batch[$];
   home_request reverse_release[$];
+  home_request held_reads[$];
   home_message reverse_last;
   int          last_write_arrival;
   home_request retried[16][2][$];
@@ -273,6 +275,8 @@ class home_model;
   // The bridge holds nothing after a drop. Data messages already taken
   // were applied on arrival, and their answers are dropped with the rest.
   function void drop_link();
+    foreach (txns[txn])
+      if (txns[txn].request.is_data && txns[txn].request.opcode == IOCB_DAT_ATOMIC) execute_atomic(txns[txn].request);
     foreach (lines[line]) begin
       home_line entry = lines[line];
       if (entry.owner == OWNER_BRIDGE) entry.owner = OWNER_NONE;
@@ -290,6 +294,7 @@ class home_model;
     due_list.delete();
     reverse_batch.delete();
     reverse_release.delete();
+    held_reads.delete();
     reverse_last = null;
     credit_grant_due.delete();
     snoops_out.delete();
@@ -487,16 +492,12 @@ class home_model;
     start_data_answer(request);
   endfunction
 
+  // An atomic waits for its latency and then, like a request, for every
+  // CPU operation on the line to finish, so no CPU holds the line while the
+  // home changes it.
   function void take_atomic(home_request request);
-    int         offset = -1;
-    int         size = 0;
-    int         operand;
-    bit [511:0] value;
-    bit [127:0] old_value;
-    bit [127:0] operand_value;
-    bit [127:0] swap_value;
-    bit [127:0] new_value;
-    bit         write;
+    int offset;
+    int size;
 
     if (!request.txn[IOCB_TXN_READ_BIT])
       error($sformatf("ATOMIC to line %h on write txn %h", request.line, request.txn));
@@ -504,13 +505,7 @@ class home_model;
     if (lines.exists(request.line) && lines[request.line].owner == OWNER_BRIDGE)
       error($sformatf("ATOMIC to line %h, which the bridge owns", request.line));
 
-    for (int index = 0; index < 64; index++) begin
-      if (request.mask[index]) begin
-        if (offset < 0) offset = index;
-        size++;
-      end
-    end
-    operand = (request.atomic == IOCB_AXOP_ATOMIC_CAS) ? size / 2 : size;
+    atomic_operand(request, offset, size);
     if (offset < 0 || request.mask != ((64'(1) << size) - 1) << offset || offset % size != 0
         || !(request.atomic inside {IOCB_AXOP_ATOMIC_ADD, IOCB_AXOP_ATOMIC_SWAP, IOCB_AXOP_ATOMIC_CAS})
         || (request.atomic == IOCB_AXOP_ATOMIC_CAS && !(size inside {8, 16, 32}))
@@ -519,6 +514,46 @@ class home_model;
                       request.line, request.mask));
       return;
     end
+
+    begin
+      home_txn record = new();
+      record.state = TXN_DATA;
+      record.request = request;
+      txns[int'(request.txn)] = record;
+    end
+    request.due = now + home_config::pick(cfg.atomic_latency_min, cfg.atomic_latency_max);
+    due_list[request.due].push_back(request);
+    atomics++;
+  endfunction
+
+  // First byte and byte count of the mask.
+  static function void atomic_operand(home_request request, output int offset, output int size);
+    offset = -1;
+    size = 0;
+    for (int index = 0; index < 64; index++) begin
+      if (request.mask[index]) begin
+        if (offset < 0) offset = index;
+        size++;
+      end
+    end
+  endfunction
+
+  // A result with an error code leaves memory as it was.
+  function void execute_atomic(home_request request);
+    int         offset;
+    int         size;
+    int         operand;
+    bit [511:0] value;
+    bit [127:0] old_value;
+    bit [127:0] operand_value;
+    bit [127:0] swap_value;
+    bit [127:0] new_value;
+    bit         write;
+
+    if (request.executed) return;
+    request.executed = 1;
+    atomic_operand(request, offset, size);
+    operand = (request.atomic == IOCB_AXOP_ATOMIC_CAS) ? size / 2 : size;
 
     value = line_data(request.line);
     old_value = '0;
@@ -541,16 +576,14 @@ class home_model;
 
     request.result = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    for (int index = 0; index < operand; index++) begin
-      request.result[8*(offset+index)+:8] = old_value[8*index+:8];
-      if (write) value[8*(offset+index)+:8] = new_value[8*index+:8];
-    end
-    request.result_poison = line_poison(request.line) || cfg.read_poison.exists(request.line);
-    request.result_error = cfg.read_error.exists(request.line) ? cfg.read_error[request.line] : 0;
+    for (int index = 0; index < operand; index++) request.result[8*(offset+index)+:8] = old_value[8*index+:8];
+    request.result_poison = line_poison(request.line) || cfg.atomic_poison.exists(request.line);
+    request.result_error = cfg.atomic_error.exists(request.line) ? cfg.atomic_error[request.line] : 0;
+    if (request.result_error != 0) return;
+    if (write)
+      for (int index = 0; index < operand; index++) value[8*(offset+index)+:8] = new_value[8*index+:8];
     memory[request.line] = value;
     if (request.poison) memory_poison[request.line] = 1;
-    atomics++;
-    start_data_answer(request);
   endfunction
 
   // RESPONSES FROM THE BRIDGE
@@ -756,8 +789,14 @@ class home_model;
     if (!due_list.exists(now)) return;
     foreach (due_list[now][index]) begin
       home_request request = due_list[now][index];
-      if (request.is_data) send_data_answer(request);
-      else if (request.retry || retry_oldest(request)) send_retry(request);
+      if (request.is_data && request.opcode != IOCB_DAT_ATOMIC) send_data_answer(request);
+      else if (request.is_data) begin
+        home_line entry = get_line(request.line);
+        if (!can_answer(entry)) atomics_behind_cpu++;
+        entry.waiting.push_back(request);
+        mark(entry);
+      end else if (request.retry || retry_oldest(request)) send_retry(request);
+      else if (!request.write_lane && cfg.hold_reads.exists(request.line)) held_reads.push_back(request);
       else begin
         home_line entry = get_line(request.line);
         entry.waiting.push_back(request);
@@ -765,6 +804,20 @@ class home_model;
       end
     end
     due_list.delete(now);
+  endfunction
+
+  function void release_reads(bit [41:0] line);
+    cfg.hold_reads.delete(line);
+    for (int index = 0; index < held_reads.size(); ) begin
+      if (held_reads[index].line == line) begin
+        home_line entry = get_line(line);
+        entry.waiting.push_back(held_reads[index]);
+        mark(entry);
+        held_reads.delete(index);
+      end else begin
+        index++;
+      end
+    end
   endfunction
 
   function bit retry_oldest(home_request request);
@@ -851,6 +904,11 @@ class home_model;
     message.txn = request.txn;
     message.home = request.home;
     message.request = request;
+    if (request.is_data) begin
+      execute_atomic(request);
+      send_data_answer(request);
+      return message;
+    end
     forget_waiting_write(request);
 
     case (request.opcode)
@@ -1203,11 +1261,11 @@ class home_model;
       end
     end
     if (snoops_out.size() > 0 || due_list.size() > 0 || reverse_batch.size() > 0 || reverse_release.size() > 0
-        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0) begin
+        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0 || held_reads.size() > 0) begin
       ok = 0;
-      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants pending",
+      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants, %0d held reads pending",
                snoops_out.size(), due_list.size(), reverse_batch.size() + reverse_release.size(),
-               cpu_incoming.size(), credit_grant_due.size());
+               cpu_incoming.size(), credit_grant_due.size(), held_reads.size());
     end
     for (int home = 0; home < 16; home++) begin
       if (snp_queue[home].size() + rsp_queue[home].size() + dat_queue[home].size() > 0) begin
@@ -1229,8 +1287,8 @@ class home_model;
   function void report();
     $display("home model: %0d read and %0d write requests, %0d grants, %0d retries, %0d credit grants",
              read_requests, write_requests, grants, retries, credit_grants);
-    $display("home model: %0d write-backs, %0d device writes, %0d atomics, %0d snoops (slowest %0d cycles), %0d releases",
-             write_backs, device_writes, atomics, snoop_count, snoop_latency_max, releases);
+    $display("home model: %0d write-backs, %0d device writes, %0d atomics (%0d behind a CPU), %0d snoops (slowest %0d cycles), %0d releases",
+             write_backs, device_writes, atomics, atomics_behind_cpu, snoop_count, snoop_latency_max, releases);
     $display("home model: %0d link ups, %0d reverse batches, %0d write-backs on reserved credits, %0d errors",
              link_ups, reverse_batches, reserved_data_messages, errors);
     $display("home model: bridge holds %0d read lane, %0d write lane, %0d data and %0d response credits",

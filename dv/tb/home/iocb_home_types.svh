@@ -62,6 +62,7 @@ class home_request;
   bit [511:0] result;
   bit         result_poison;
   bit [1:0]   result_error;
+  bit         executed;                 // atomic carried out on memory
 endclass
 
 class home_line;
