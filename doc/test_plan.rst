@@ -143,9 +143,10 @@ for its latency and then, like any request, for every CPU operation on its
 line to finish, so no CPU holds the line while it changes. The home answers
 ATOMIC_RESULT with the old value in the operand lanes and random bytes
 elsewhere, and it can inject an error code or poison per line. With an error
-code it leaves memory unchanged, and with AW poison it poisons the line. A
-test can hold the reads of chosen lines at the home and release them one at a
-time.
+code it leaves memory unchanged, and with AW poison it poisons the line. When
+the bridge is a sharer of the line, the home can first send it
+SNP_INVALIDATE, which must miss. A test can hold the reads of chosen lines at
+the home and release them one at a time.
 
 The reference model knows the old value when the AW is accepted, because the
 writes and atomics of one line reach the home in order of acceptance. It
@@ -203,7 +204,8 @@ the third period.
        grants
    * - top_atomic_steal_small, _mid
      - CPUs holding the line of an atomic that waits at the home or behind an
-       older write of its line, and a snoop of that line
+       older write of its line, and the home invalidating the bridge before
+       half of the atomics
    * - top_atomic_trackers_mid
      - reads of ID 1 hold 31 of the 32 read trackers, a two-line burst of ID 2
        takes the last, an atomic of ID 2 arrives, and the reads of ID 1 are

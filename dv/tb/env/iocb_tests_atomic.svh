@@ -463,6 +463,7 @@ class iocb_test_atomic_steal extends iocb_atomic_test;
     env.cfg.own_latency_max = 80;
     env.cfg.atomic_latency_min = 2;
     env.cfg.atomic_latency_max = 30;
+    env.cfg.atomic_snoop_percent = 50;
     random_backpressure();
     fork
       thief(0);
@@ -569,6 +570,7 @@ class iocb_test_atomic_random extends iocb_atomic_test;
     traffic.atomic_percent = 5;
     traffic.poison_percent = 3;
     traffic.barrier_percent = 3;
+    env.cfg.atomic_snoop_percent = 30;
     fork
       cpu_thief(0);
     join_none

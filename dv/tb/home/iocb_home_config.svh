@@ -34,6 +34,7 @@ class home_config;
   int reverse_grants = 0;               // batch size, 0 turns the mode off
   int reverse_flush_cycles = 200;       // a short batch is answered after this many quiet cycles
   int share_snoop_percent = 50;         // CPU reads of a bridge-owned line that snoop with SNP_SHARE
+  int atomic_snoop_percent = 0;         // atomics that first invalidate the bridge as a sharer
 
   // ERROR INJECTION
   bit [1:0] grant_error[bit [41:0]];

@@ -893,7 +893,13 @@ class home_model;
       home_line entry = marked_lines.pop_front();
       entry.marked = 0;
       for (int index = 0; index < entry.waiting.size() && can_answer(entry); ) begin
-        void'(answer(entry, entry.waiting[index]));
+        home_request request = entry.waiting[index];
+        if (request.is_data && entry.snoop_queued) break;
+        if (request.is_data && entry.sharer && chance(cfg.atomic_snoop_percent)) begin
+          send_snoop(entry, IOCB_SNP_INVALIDATE);
+          break;
+        end
+        void'(answer(entry, request));
         entry.waiting.delete(index);
       end
     end
@@ -1039,6 +1045,7 @@ class home_model;
     cpu_operation operation = entry.active;
 
     if (operation.phase == CPU_START) begin
+      if (entry.snoop_queued) return 0;
       if (entry.owner == OWNER_BRIDGE) begin
         if (!entry.grant_sent || entry.ack_pending) return 0;
         send_snoop(entry, (operation.kind == CPU_READ && chance(cfg.share_snoop_percent)) ? IOCB_SNP_SHARE
