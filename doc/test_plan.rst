@@ -206,6 +206,10 @@ the third period.
      - CPUs holding the line of an atomic that waits at the home or behind an
        older write of its line, and the home invalidating the bridge before
        half of the atomics
+   * - top_atomic_protocol_small, _mid
+     - READ_DATA to an atomic, ATOMIC_RESULT with the read bit clear and
+       ATOMIC_RESULT to a read, each counted as PROTOCOL and dropped while
+       the atomic and the read complete
    * - top_atomic_trackers_mid
      - reads of ID 1 hold 31 of the 32 read trackers, a two-line burst of ID 2
        takes the last, an atomic of ID 2 arrives, and the reads of ID 1 are

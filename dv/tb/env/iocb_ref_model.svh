@@ -61,6 +61,7 @@ class iocb_ref_model;
   int         commits;
   iocb_write_record atomic_records[int];   // by burst serial
   iocb_write_record atomics_sent[int];     // by transaction ID
+  int         stray_results[int];          // ATOMIC_RESULT sent by a test to provoke an error
   int         atomics_done;
 
   function new(home_model home, int bus_bytes, int id_width);
@@ -296,6 +297,10 @@ class iocb_ref_model;
   // The atomic commits when its result arrives.
   function string atomic_result_seen(bit [8:0] txn);
     iocb_write_record record;
+    if (stray_results.exists(int'(txn)) && stray_results[int'(txn)] > 0) begin
+      stray_results[int'(txn)]--;
+      return "";
+    end
     if (!atomics_sent.exists(int'(txn))) return $sformatf("ATOMIC_RESULT on txn %h with no atomic outstanding", txn);
     record = atomics_sent[int'(txn)];
     atomics_sent.delete(int'(txn));

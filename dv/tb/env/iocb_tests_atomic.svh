@@ -555,6 +555,64 @@ class iocb_test_atomic_trackers extends iocb_atomic_test;
   endtask
 endclass
 
+// Data messages that answer nothing the bridge waits for: READ_DATA to an
+// atomic, ATOMIC_RESULT with the read bit clear and ATOMIC_RESULT to a read.
+// Each is a protocol error, and the atomic and the read still complete.
+class iocb_test_atomic_protocol extends iocb_atomic_test;
+  int read_txn = -1;
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  task watch_read(bit [41:0] line);
+    while (read_txn < 0) begin
+      @(posedge env.axi_vif.clk);
+      if (env.fabric_vif.m_fab_rreq_valid && env.fabric_vif.m_fab_rreq_addr == line)
+        read_txn = int'(env.fabric_vif.m_fab_rreq_txn);
+    end
+  endtask
+
+  virtual task run();
+    bit [41:0] atomic_line = (window(1) >> 6) + 42'd2;
+    bit [41:0] read_line = (window(2) >> 6) + 42'd5;
+    int expected[IOCB_ERR_TYPES];
+
+    env.cfg.atomic_latency_min = 300;
+    env.cfg.atomic_latency_max = 300;
+    env.cfg.mem_latency_min = 300;
+    env.cfg.mem_latency_max = 300;
+    env.wait_link();
+    snapshot_counts();
+
+    // READ_DATA TO AN ATOMIC
+    env.send(atomic_in_line(1, atomic_line));
+    while (env.model.atomics_sent.size() == 0) @(posedge env.axi_vif.clk);
+    foreach (env.model.atomics_sent[txn]) env.home.send_stray_data(IOCB_DAT_READ_DATA, 9'(txn), atomic_line);
+
+    // ATOMIC_RESULT WITH THE READ BIT CLEAR
+    env.model.stray_results[1] = 1;
+    env.home.send_stray_data(IOCB_DAT_ATOMIC_RESULT, 9'd1, atomic_line);
+
+    // ATOMIC_RESULT TO A READ
+    fork
+      watch_read(read_line);
+    join_none
+    env.send(line_burst(0, 2, read_line, 1));
+    while (read_txn < 0) @(posedge env.axi_vif.clk);
+    env.model.stray_results[read_txn] = 1;
+    env.home.send_stray_data(IOCB_DAT_ATOMIC_RESULT, 9'(read_txn), read_line);
+
+    env.wait_quiet();
+    expected[IOCB_ERR_PROTOCOL] = 3;
+    check_counts(expected, "stray data messages");
+    env.cfg.atomic_latency_min = 20;
+    env.cfg.atomic_latency_max = 40;
+    env.cfg.mem_latency_min = 20;
+    env.cfg.mem_latency_max = 40;
+  endtask
+endclass
+
 // Random traffic with a few percent of atomics, AW poison, barriers and a
 // CPU stealing recent lines. Streams use one page each so that atomics
 // often meet writes and reads of their line.
@@ -605,6 +663,7 @@ class iocb_test_atomic_directed extends iocb_atomic_test;
     iocb_test_atomic_observe observe = new(env);
     iocb_test_atomic_barrier barrier = new(env);
     iocb_test_atomic_steal steal = new(env);
+    iocb_test_atomic_protocol protocol = new(env);
     iocb_test_atomic_timeout timeout = new(env);
     phase(forms, "forms");
     phase(broken, "broken forms");
@@ -613,6 +672,7 @@ class iocb_test_atomic_directed extends iocb_atomic_test;
     phase(observe, "observers");
     phase(barrier, "barriers");
     phase(steal, "steals");
+    phase(protocol, "protocol errors");
     phase(timeout, "timeout");
   endtask
 endclass

@@ -963,6 +963,19 @@ class home_model;
     return message;
   endfunction
 
+  // A data message that answers nothing the bridge waits for. The bridge
+  // must log it as a protocol error and drop it.
+  function void send_stray_data(bit [3:0] opcode, bit [8:0] txn, bit [41:0] line);
+    home_message message = new();
+    message.opcode = opcode;
+    message.txn = txn;
+    message.home = cfg.home_of(line);
+    message.line = line;
+    message.data = {16{$urandom}};
+    message.stray = 1;
+    dat_queue[message.home].push_back(message);
+  endfunction
+
   // REVERSE GRANTS
   function void release_reverse_grants();
     home_request request;
@@ -1207,6 +1220,7 @@ class home_model;
   // response and data channels overlap, so the channel is passed along.
   function void sent(home_message message, bit response);
     message.sent = 1;
+    if (message.stray) return;
     if (response) case (message.opcode)
       IOCB_RSP_RETRY: begin
         int lane = int'(message.request.write_lane);

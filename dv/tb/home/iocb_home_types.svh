@@ -123,6 +123,7 @@ class home_message;
   bit [41:0]   line;
   bit [7:0]    snoop_id;
   bit          sent;
+  bit          stray;                   // sent by a test to provoke a protocol error
   home_request request;
   home_line    target;
   home_grant   grant;
