@@ -110,7 +110,8 @@ class iocb_env;
     end
     if (fabric_vif.m_fab_link_req && fabric_vif.m_fab_link_ack && fabric_vif.s_fab_dat_valid
         && fabric_vif.s_fab_dat_opcode == IOCB_DAT_ATOMIC_RESULT) begin
-      string message = model.atomic_result_seen(fabric_vif.s_fab_dat_txn);
+      string message = model.atomic_result_seen(fabric_vif.s_fab_dat_txn, fabric_vif.s_fab_dat_data,
+                                                fabric_vif.s_fab_dat_error, fabric_vif.s_fab_dat_poison);
       if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
     end
     if (fabric_vif.m_fab_rsp_valid && fabric_vif.m_fab_rsp_opcode == IOCB_RSP_SNOOP_RELEASED)

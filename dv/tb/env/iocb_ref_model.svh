@@ -294,8 +294,9 @@ class iocb_ref_model;
     return "";
   endfunction
 
-  // The atomic commits when its result arrives.
-  function string atomic_result_seen(bit [8:0] txn);
+  // The atomic commits when its result arrives. The result is compared with
+  // the model as well, to catch a disagreement between the two models.
+  function string atomic_result_seen(bit [8:0] txn, bit [511:0] data, bit [1:0] error, bit poison);
     iocb_write_record record;
     if (stray_results.exists(int'(txn)) && stray_results[int'(txn)] > 0) begin
       stray_results[int'(txn)]--;
@@ -311,6 +312,16 @@ class iocb_ref_model;
         uncommitted.delete(n);
         break;
       end
+    end
+
+    if (error != record.fabric_error || (error == IOCB_FAB_OK && poison != record.old_poison))
+      return $sformatf("home answered the atomic to line %h with error %0d poison %0d, the model expects %0d and %0d",
+                       record.line, error, poison, record.fabric_error, record.old_poison);
+    for (int index = 0; index < record.burst.size_bytes(); index++) begin
+      int offset = int'(record.burst.addr[5:0]) + index;
+      if (error == IOCB_FAB_OK && data[8*offset+:8] != record.old_value[8*index+:8])
+        return $sformatf("home answered the atomic to line %h with old byte %h at offset %0d, the model expects %h",
+                         record.line, data[8*offset+:8], offset, record.old_value[8*index+:8]);
     end
     return "";
   endfunction
