@@ -271,14 +271,13 @@ class iocb_env;
     model.read_poison[line] = 1;
   endfunction
 
+  // The reference model reads atomic injections from the home configuration.
   function void inject_atomic_error(bit [41:0] line, bit [1:0] code);
     cfg.set_atomic_error(line, code);
-    model.atomic_error[line] = code;
   endfunction
 
   function void inject_atomic_poison(bit [41:0] line);
     cfg.set_atomic_poison(line);
-    model.atomic_poison[line] = 1;
   endfunction
 
   // The test makes the home answer atomics of the line after TIMEOUT.

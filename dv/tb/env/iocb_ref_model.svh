@@ -53,8 +53,6 @@ class iocb_ref_model;
   bit [1:0]   grant_error[bit [41:0]];
   bit [1:0]   read_error[bit [41:0]];
   bit         read_poison[bit [41:0]];
-  bit [1:0]   atomic_error[bit [41:0]];
-  bit         atomic_poison[bit [41:0]];
   bit         atomic_timeout[bit [41:0]];
   int         timeout_cycles;           // two tick periods, the earliest timeout
 
@@ -234,8 +232,8 @@ class iocb_ref_model;
     record.line_order = line_counter++;
     record.atomic = burst.opcode;
     record.burst = burst;
-    record.fabric_error = atomic_error.exists(line) ? atomic_error[line] : IOCB_FAB_OK;
-    record.old_poison = poison || atomic_poison.exists(line);
+    record.fabric_error = home.atomic_error(line);
+    record.old_poison = poison || home.atomic_poison(line);
     record.times_out = atomic_timeout.exists(line);
 
     // A result with an error code leaves the line untouched in the home.

@@ -36,6 +36,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "atomic_trackers": begin iocb_test_atomic_trackers test = new(env); return test; end
     "atomic_random": begin iocb_test_atomic_random test = new(env); return test; end
     "atomic_directed": begin iocb_test_atomic_directed test = new(env); return test; end
+    "atomic_rtl_smoke": begin iocb_test_atomic_rtl_smoke test = new(env); return test; end
     default: return null;
   endcase
 endfunction

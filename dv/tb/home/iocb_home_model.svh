@@ -564,6 +564,17 @@ class home_model;
     end
   endfunction
 
+  // Read error and read poison injected on a line apply to atomics as well.
+  function bit [1:0] atomic_error(bit [41:0] line);
+    if (cfg.atomic_error.exists(line)) return cfg.atomic_error[line];
+    if (cfg.read_error.exists(line)) return cfg.read_error[line];
+    return IOCB_FAB_OK;
+  endfunction
+
+  function bit atomic_poison(bit [41:0] line);
+    return cfg.atomic_poison.exists(line) || cfg.read_poison.exists(line);
+  endfunction
+
   // A result with an error code leaves memory as it was.
   function void execute_atomic(home_request request);
     int         offset;
@@ -604,8 +615,8 @@ class home_model;
     request.result = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     for (int index = 0; index < operand; index++) request.result[8*(offset+index)+:8] = old_value[8*index+:8];
-    request.result_poison = line_poison(request.line) || cfg.atomic_poison.exists(request.line);
-    request.result_error = cfg.atomic_error.exists(request.line) ? cfg.atomic_error[request.line] : 0;
+    request.result_poison = line_poison(request.line) || atomic_poison(request.line);
+    request.result_error = atomic_error(request.line);
     if (request.result_error != 0) return;
     if (write)
       for (int index = 0; index < operand; index++) value[8*(offset+index)+:8] = new_value[8*index+:8];
