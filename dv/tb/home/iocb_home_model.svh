@@ -586,10 +586,12 @@ class home_model;
     bit [127:0] swap_value;
     bit [127:0] new_value;
     bit         write;
+    home_line   entry;
 
     if (request.executed) return;
     request.executed = 1;
-    get_line(request.line).atomics++;
+    entry = get_line(request.line);
+    entry.atomics++;
     atomic_operand(request, offset, size);
     operand = (request.atomic == IOCB_AXOP_ATOMIC_CAS) ? size / 2 : size;
 
