@@ -146,13 +146,19 @@ Far atomics
 
 The home model performs ADD, SWAP and CAS on its own memory. An ATOMIC waits
 for its latency and then, like any request, for every CPU operation on its
-line to finish, so no CPU holds the line while it changes. The home answers
-ATOMIC_RESULT with the old value in the operand lanes and random bytes
-elsewhere, and it can inject an error code or poison per line. With an error
-code it leaves memory unchanged, and with AW poison it poisons the line. When
-the bridge is a sharer of the line, the home can first send it
-SNP_INVALIDATE, which must miss. A test can hold the reads of chosen lines at
-the home and release them one at a time.
+line to finish and for a dirty CPU copy to be collected, so no CPU holds the
+line while it changes. The home answers ATOMIC_RESULT with the old value in
+the operand lanes and random bytes elsewhere. It can inject an error code or
+poison per line, and a read error or read poison injected on a line applies
+to its atomics too. With an error code the home leaves memory unchanged, and
+with AW poison it poisons the line. When the bridge is a sharer of the line,
+the home can first send it SNP_INVALIDATE, which must miss. A test can hold
+the reads of chosen lines at the home and release them one at a time.
+
+The home counts the atomics it performs on a line among the line's changes,
+so CPU reads are placed correctly between atomics. CPU writes must not be
+mixed with atomics of the same line, because the model fixes an atomic's old
+value at acceptance.
 
 The reference model knows the old value when the AW is accepted, because the
 writes and atomics of one line reach the home in order of acceptance. It

@@ -487,9 +487,10 @@ class iocb_test_atomic_steal extends iocb_atomic_test;
 endclass
 
 // Reads of ID 1 hold all read trackers but one, a two-line burst of ID 2
-// takes the last, and an atomic of ID 2 arrives. The home answers the reads
-// of ID 1 one at a time. The burst must get the next tracker that frees,
-// before the atomic, and everything must finish.
+// takes the last, and an atomic of ID 2 arrives. The home holds the answers
+// to all of them, so no tracker frees early, and then answers the reads of
+// ID 1 one at a time. The burst must get the next tracker that frees, before
+// the atomic, and everything must finish.
 class iocb_test_atomic_trackers extends iocb_atomic_test;
   localparam int GAP = 80;              // cycles between released reads
   int second_line_cycle = -1;
@@ -519,6 +520,7 @@ class iocb_test_atomic_trackers extends iocb_atomic_test;
     env.cfg.mem_latency_min = 20;
     env.cfg.mem_latency_max = 40;
     for (int n = 0; n < holders; n++) env.cfg.hold_reads[held + 42'(n)] = 1;
+    env.cfg.hold_reads[pair] = 1;
     no_backpressure();
     env.wait_link();
     fork
@@ -536,14 +538,15 @@ class iocb_test_atomic_trackers extends iocb_atomic_test;
     env.wait_cycles(GAP);
     env.send(atomic_burst(2, {(window(3) >> 6), 6'h0}, IOCB_AXOP_ATOMIC_ADD, 2));
     env.wait_cycles(GAP);
-    $display("atomic_trackers: second line of the burst %s before the first read of ID 1 was answered",
-             (second_line_cycle >= 0) ? "asked" : "had not asked");
+    if (second_line_cycle >= 0)
+      env.fail($sformatf("second line of the burst asked in cycle %0d with every read tracker busy", second_line_cycle));
 
-    // RELEASE THE READS OF ID 1
+    // RELEASE THE READS OF ID 1, THEN THE BURST
     for (int n = 0; n < holders; n++) begin
       env.home.release_reads(held + 42'(n));
       if (n < 4) env.wait_cycles(GAP);
     end
+    env.home.release_reads(pair);
     env.wait_quiet();
 
     if (second_line_cycle < 0 || atomic_cycle < 0)
