@@ -224,8 +224,9 @@ the third period.
        the atomic and the read complete
    * - top_atomic_trackers_mid
      - reads of ID 1 hold 31 of the 32 read trackers, a two-line burst of ID 2
-       takes the last, an atomic of ID 2 arrives, and the reads of ID 1 are
-       answered one every 80 cycles. The burst's second line must ask before
+       takes the last, and an atomic of ID 2 arrives. The home holds every
+       answer, so the second line must not ask yet, and then answers the reads
+       of ID 1 one every 80 cycles. The burst's second line must ask before
        the atomic is sent, and everything must drain (review case S2).
    * - top_atomic_random_small, _mid, _full
      - random traffic with 5% of writes as atomics, 3% AW poison, 3% barriers
