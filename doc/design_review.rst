@@ -166,7 +166,7 @@ Plan review
        completes.
      - high
      - Atomics take read trackers only between AR bursts.
-     - not built yet (atomics)
+     - top_atomic_trackers_mid
    * - S3
      - A store-and-forward DMA reads 16 lines on ID 0 and then issues the
        destination AW on ID 0, sending W only after the read completes.

@@ -260,7 +260,7 @@ Cases of the plan review
 Case  Tests
 ====  ====================================================================
 S1    wt_chain_relaxed_small, order_table_directed_small and _mid
-S2    not built yet (atomics)
+S2    top_atomic_trackers_mid
 S3    order_table_directed_small and _mid, order_table_wrap_small and
       _mid. For a store-and-forward master at the top level, test not
       written yet.
@@ -399,10 +399,10 @@ Cover points to collect
 Not covered yet
 ---------------
 
-* Far atomics are not built, so S2 and every atomic case wait for them.
 * No top-level test uses a device region, CLEAN or INVALIDATE, a read
   timeout, a write timeout or a link drop.
-* No test reads the error log, the counters, INT_STATUS or ``irq``.
+* Only the atomic tests read the error log and the counters, and no test
+  reads INT_STATUS or ``irq``.
 * The read tracker and the reorder unit have no testbench of their own, and
   replay on the bridge's own commit (R7) has no test.
 * The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
