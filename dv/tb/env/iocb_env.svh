@@ -135,6 +135,19 @@ class iocb_env;
     if (fabric_vif.s_fab_dat_valid)
       model.inbound_seen(0, fabric_vif.s_fab_dat_opcode, fabric_vif.s_fab_dat_txn, fabric_vif.s_fab_dat_error,
                          fabric_vif.s_fab_dat_poison);
+    if (fabric_vif.m_fab_dat_valid && fabric_vif.m_fab_dat_opcode == IOCB_DAT_ATOMIC) begin
+      string message = model.atomic_seen(fabric_vif.m_fab_dat_addr, fabric_vif.m_fab_dat_atomic,
+                                         fabric_vif.m_fab_dat_mask, fabric_vif.m_fab_dat_data,
+                                         fabric_vif.m_fab_dat_poison, fabric_vif.m_fab_dat_comp,
+                                         fabric_vif.m_fab_dat_txn);
+      if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+    end
+    if (fabric_vif.m_fab_link_req && fabric_vif.m_fab_link_ack && fabric_vif.s_fab_dat_valid
+        && fabric_vif.s_fab_dat_opcode == IOCB_DAT_ATOMIC_RESULT) begin
+      string message = model.atomic_result_seen(fabric_vif.s_fab_dat_txn, fabric_vif.s_fab_dat_data,
+                                                fabric_vif.s_fab_dat_error, fabric_vif.s_fab_dat_poison);
+      if (message != "") fail($sformatf("cycle %0d: %s", cycle, message));
+    end
     master.tick(cycle);
 
     if (fabric_vif.s_fab_snp_valid) begin
@@ -289,6 +302,20 @@ class iocb_env;
   function void inject_read_poison(bit [41:0] line);
     cfg.set_read_poison(line);
     model.read_poison[line] = 1;
+  endfunction
+
+  // The reference model reads atomic injections from the home configuration.
+  function void inject_atomic_error(bit [41:0] line, bit [1:0] code);
+    cfg.set_atomic_error(line, code);
+  endfunction
+
+  function void inject_atomic_poison(bit [41:0] line);
+    cfg.set_atomic_poison(line);
+  endfunction
+
+  // The test makes the home answer atomics of the line after TIMEOUT.
+  function void expect_atomic_timeout(bit [41:0] line);
+    model.atomic_timeout[line] = 1;
   endfunction
 
   // END OF TEST

@@ -17,6 +17,16 @@ class iocb_write_record;
   bit         poison;                   // line is poisoned after this write
   bit         aw_poison;
   bit         sent;                     // device write handed to the home
+
+  // Far atomics
+  bit [3:0]   atomic;                   // AxUSER opcode, zero for a write
+  iocb_axi_burst burst;
+  bit [127:0] old_value;
+  bit         old_poison;               // ATOMIC_RESULT carries poison
+  bit [1:0]   fabric_error;             // error code of ATOMIC_RESULT
+  int         sent_cycle;
+  bit [8:0]   txn;
+  bit         times_out;                // the home answers after the bridge gives up
 endclass
 
 class iocb_device_access;
@@ -64,6 +74,8 @@ class iocb_ref_model;
 
   // ERROR COUNTS
   int         expected_errors[IOCB_ERR_TYPES];
+  bit         atomic_timeout[bit [41:0]];
+  int         timeout_cycles;           // two tick periods, the earliest timeout
 
   longint     order_counter;
   int         line_counter;
@@ -71,6 +83,10 @@ class iocb_ref_model;
   iocb_write_record id_writes[int][$];  // per AXI ID, in order of acceptance
   longint     barriers[$];
   int         commits;
+  iocb_write_record atomic_records[int];   // by burst serial
+  iocb_write_record atomics_sent[int];     // by transaction ID
+  int         stray_results[int];          // ATOMIC_RESULT sent by a test to provoke an error
+  int         atomics_done;
   int         cycle;                    // kept by the environment
   string      problems[$];              // found between environment cycles, reported by it
   int         change_offset[bit [41:0]];  // line changes at the home before the last reset
@@ -124,6 +140,7 @@ class iocb_ref_model;
     if (burst.crosses_page()) return 1;
     if (burst.burst == IOCB_BURST_WRAP && !burst.wrap_length_legal()) return 1;
     if (burst.size_bytes() > bus_bytes) return 1;
+    if (burst.is_atomic()) return !burst.atomic_form_ok() || decode(burst.addr) == IOCB_RTYPE_DEVICE;
     if (burst.is_write) return !(burst.opcode inside {IOCB_AXOP_NORMAL, IOCB_AXOP_BARRIER});
     if (burst.opcode inside {IOCB_AXOP_CLEAN, IOCB_AXOP_INVALIDATE}) return decode(burst.addr) == IOCB_RTYPE_DEVICE;
     return burst.opcode != IOCB_AXOP_NORMAL;
@@ -168,6 +185,7 @@ class iocb_ref_model;
     if (result == IOCB_RESP_OKAY && burst.opcode == IOCB_AXOP_BARRIER) barriers.push_back(burst.accept_order);
     if (result != IOCB_RESP_OKAY || burst.opcode == IOCB_AXOP_BARRIER) return result;
     device = decode(burst.addr) == IOCB_RTYPE_DEVICE;
+    if (burst.is_atomic()) return atomic_accepted(burst, cycle);
     foreach (burst.ops[n]) begin
       iocb_line_op op = burst.ops[n];
       iocb_write_record record = new();
@@ -356,6 +374,170 @@ class iocb_ref_model;
     if (poison) count_error(IOCB_ERR_POISON_IN);
   endfunction
 
+  // ATOMICS
+  // The home applies the writes and atomics of a line in order of
+  // acceptance, so the old value is known when the atomic is accepted. A
+  // compare-and-swap marked cas_match gets the old value as its compare
+  // value here, before its W beat leaves.
+  function bit [1:0] atomic_accepted(iocb_axi_burst burst, int cycle);
+    iocb_write_record record = new();
+    bit [41:0]  line = burst.addr[47:6];
+    int         offset = int'(burst.addr[5:0]);
+    int         operand = burst.size_bytes();
+    bit [511:0] value;
+    bit         poison;
+    bit [127:0] new_value;
+    bit         write = 1;
+
+    touch(line);
+    version(line, versions(line), value, poison);
+    for (int index = 0; index < operand; index++) record.old_value[8*index+:8] = value[8*(offset+index)+:8];
+    if (burst.opcode == IOCB_AXOP_ATOMIC_CAS && burst.cas_match) burst.set_atomic_operand(0, record.old_value);
+
+    case (burst.opcode)
+      IOCB_AXOP_ATOMIC_ADD: new_value = record.old_value + burst.atomic_operand(0);
+      IOCB_AXOP_ATOMIC_SWAP: new_value = burst.atomic_operand(0);
+      default: begin
+        write = record.old_value == burst.atomic_operand(0);
+        new_value = burst.atomic_operand(1);
+      end
+    endcase
+
+    record.line = line;
+    record.id = burst.id;
+    record.tag = burst.tag;
+    record.ido = burst.ido;
+    record.relaxed = burst.relaxed;
+    record.serial = burst.serial;
+    record.order = burst.accept_order;
+    record.accept_cycle = cycle;
+    record.line_order = line_counter++;
+    record.atomic = burst.opcode;
+    record.burst = burst;
+    record.fabric_error = home.atomic_error(line);
+    record.old_poison = poison || home.atomic_poison(line);
+    record.times_out = atomic_timeout.exists(line);
+
+    // A result with an error code leaves the line untouched in the home.
+    record.poison = poison;
+    if (record.fabric_error == IOCB_FAB_OK) begin
+      record.poison = poison || burst.poison;
+      if (write) begin
+        for (int index = 0; index < operand; index++) begin
+          record.mask[offset+index] = 1'b1;
+          record.data[8*(offset+index)+:8] = new_value[8*index+:8];
+        end
+      end
+    end
+
+    history[line].push_back(record);
+    uncommitted.push_back(record);
+    id_writes[burst.id].push_back(record);
+    atomic_records[burst.serial] = record;
+    if (record.times_out) return IOCB_RESP_SLVERR;
+    return (record.fabric_error == IOCB_FAB_OK) ? IOCB_RESP_OKAY : fabric_response(record.fabric_error);
+  endfunction
+
+  // A timed-out atomic counts as committed from its timeout, which comes
+  // two to three tick periods after it was sent.
+  function bit settled(iocb_write_record record);
+    return record.committed || (record.times_out && record.sent && cycle >= record.sent_cycle + timeout_cycles);
+  endfunction
+
+  // A timed-out atomic counts from its earliest timeout. Its late result
+  // is taken as its commit for reads, because the home may perform it only
+  // then.
+  function int settle_cycle(iocb_write_record record);
+    if (record.times_out && record.sent) return record.sent_cycle + timeout_cycles;
+    return record.commit_cycle;
+  endfunction
+
+  function iocb_write_record first_open();
+    foreach (uncommitted[n]) if (!settled(uncommitted[n])) return uncommitted[n];
+    return null;
+  endfunction
+
+  function string atomic_seen(bit [41:0] line, bit [3:0] opcode, bit [63:0] mask, bit [511:0] data, bit poison,
+                              bit comp, bit [8:0] txn);
+    iocb_write_record record;
+    iocb_axi_burst burst;
+    string order;
+
+    if (!txn[IOCB_TXN_READ_BIT]) return $sformatf("ATOMIC to line %h on write txn %h", line, txn);
+    if (atomics_sent.exists(int'(txn))) return $sformatf("ATOMIC to line %h reuses txn %h of an unanswered atomic", line, txn);
+    record = oldest_open(line);
+    if (record == null || record.atomic == 0)
+      return $sformatf("ATOMIC to line %h, whose oldest uncommitted access is not an atomic", line);
+    if (record.sent)
+      return $sformatf("ATOMIC to line %h before the result of the older atomic on txn %h", line, record.txn);
+    burst = record.burst;
+    record.sent = 1;
+    record.sent_cycle = cycle;
+    record.txn = txn;
+    atomics_sent[int'(txn)] = record;
+
+    if (opcode != record.atomic)
+      return $sformatf("ATOMIC to line %h has opcode %0d, expected %0d for %s", line, opcode, record.atomic,
+                       burst.describe());
+    if (mask != burst.atomic_mask())
+      return $sformatf("ATOMIC to line %h has mask %h, expected %h", line, mask, burst.atomic_mask());
+    if (poison != burst.poison)
+      return $sformatf("ATOMIC to line %h has poison %0d, expected %0d", line, poison, burst.poison);
+    if (comp) return $sformatf("ATOMIC to line %h has comp set", line);
+    if ((data & ~mask_bits(mask)) != 0)
+      return $sformatf("ATOMIC to line %h carries nonzero bytes outside its mask: %h", line, data & ~mask_bits(mask));
+    for (int index = 0; index < burst.atomic_bytes(); index++) begin
+      int offset = int'(burst.addr[5:0]) + index;
+      bit [7:0] expected = burst.atomic_operand(index / burst.size_bytes()) >> (8 * (index % burst.size_bytes()));
+      if (data[8*offset+:8] != expected)
+        return $sformatf("ATOMIC to line %h carries %h in byte %0d, expected %h", line, data[8*offset+:8], offset,
+                         expected);
+    end
+
+    order = order_check(record, line);
+    if (order != "") return order;
+    return "";
+  endfunction
+
+  // The atomic commits when its result arrives. The result is compared with
+  // the model as well, to catch a disagreement between the two models.
+  function string atomic_result_seen(bit [8:0] txn, bit [511:0] data, bit [1:0] error, bit poison);
+    iocb_write_record record;
+    if (stray_results.exists(int'(txn)) && stray_results[int'(txn)] > 0) begin
+      stray_results[int'(txn)]--;
+      return "";
+    end
+    if (!atomics_sent.exists(int'(txn))) return $sformatf("ATOMIC_RESULT on txn %h with no atomic outstanding", txn);
+    record = atomics_sent[int'(txn)];
+    atomics_sent.delete(int'(txn));
+    record.committed = 1;
+    record.commit_cycle = cycle;
+    atomics_done++;
+    foreach (uncommitted[n]) begin
+      if (uncommitted[n] == record) begin
+        uncommitted.delete(n);
+        break;
+      end
+    end
+
+    if (error != record.fabric_error || (error == IOCB_FAB_OK && poison != record.old_poison))
+      return $sformatf("home answered the atomic to line %h with error %0d poison %0d, the model expects %0d and %0d",
+                       record.line, error, poison, record.fabric_error, record.old_poison);
+    for (int index = 0; index < record.burst.size_bytes(); index++) begin
+      int offset = int'(record.burst.addr[5:0]) + index;
+      if (error == IOCB_FAB_OK && data[8*offset+:8] != record.old_value[8*index+:8])
+        return $sformatf("home answered the atomic to line %h with old byte %h at offset %0d, the model expects %h",
+                         record.line, data[8*offset+:8], offset, record.old_value[8*index+:8]);
+    end
+    return "";
+  endfunction
+
+  function iocb_write_record oldest_open(bit [41:0] line);
+    if (!history.exists(line)) return null;
+    foreach (history[line][k]) if (!settled(history[line][k])) return history[line][k];
+    return null;
+  endfunction
+
   // COMMITS
   // A write-back with comp 0 commits the oldest uncommitted write of its
   // line, because writes to one line commit in order of acceptance.
@@ -369,7 +551,7 @@ class iocb_ref_model;
 
     if (history.exists(line)) begin
       foreach (history[line][k]) begin
-        if (!history[line][k].committed) begin
+        if (!settled(history[line][k])) begin
           index = k;
           break;
         end
@@ -377,6 +559,8 @@ class iocb_ref_model;
     end
     if (index < 0) return $sformatf("write-back of line %h with no uncommitted write", line);
     record = history[line][index];
+    if (record.atomic != 0)
+      return $sformatf("write-back of line %h before the older atomic to it has committed", line);
     record.committed = 1;
     record.commit_cycle = cycle;
     commits++;
@@ -403,28 +587,32 @@ class iocb_ref_model;
     return order_check(record, line);
   endfunction
 
-  // A write leaves only behind every older write of its stream, and never
-  // past a barrier with older writes still open.
+  // A write or atomic leaves only behind every older write or atomic of its
+  // stream, and never past a barrier with older ones still open.
   function string order_check(iocb_write_record record, bit [41:0] line);
+    string kind = (record.atomic != 0) ? "atomic" : "write";
     if (!record.relaxed) begin
       foreach (uncommitted[n]) begin
         iocb_write_record older = uncommitted[n];
         if (older.order >= record.order) break;
+        if (settled(older)) continue;
         if (on_list(older, record.id, record.ido, record.tag))
-          return $sformatf("write of id %0h tag %0h to line %h committed before an older write of its stream to line %h",
-                           record.id, record.tag, line, older.line);
+          return $sformatf("%s of id %0h tag %0h to line %h went before an older %s of its stream to line %h",
+                           kind, record.id, record.tag, line, (older.atomic != 0) ? "atomic" : "write",
+                           older.line);
       end
     end
     if (behind_open_barrier(record.order))
-      return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
-                       line, uncommitted[0].line);
+      return $sformatf("%s to line %h went past a barrier with line %h still uncommitted ahead of it", kind, line,
+                       first_open().line);
     return "";
   endfunction
 
   // A barrier accepted before the given order still waits for an older write.
   function bit behind_open_barrier(longint order);
+    iocb_write_record first = first_open();
     foreach (barriers[n])
-      if (barriers[n] < order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n]) return 1;
+      if (barriers[n] < order && first != null && first.order < barriers[n]) return 1;
     return 0;
   endfunction
 
@@ -447,11 +635,12 @@ class iocb_ref_model;
       if (older.order > burst.accept_order) break;
       if (!on_list(older, burst.id, burst.ido, burst.tag)) continue;
       if (older.device) return -1;
-      if (!older.committed) begin
-        problem = $sformatf("older write of its stream to line %h has not committed", older.line);
+      if (!settled(older)) begin
+        problem = $sformatf("older %s of its stream to line %h has not committed", (older.atomic != 0) ? "atomic" : "write",
+                            older.line);
         return -1;
       end
-      if (older.commit_cycle > point) point = older.commit_cycle;
+      if (settle_cycle(older) > point) point = settle_cycle(older);
     end
     return point;
   endfunction
@@ -476,12 +665,13 @@ class iocb_ref_model;
   function string b_problem(iocb_axi_burst burst);
     foreach (uncommitted[n]) begin
       iocb_write_record record = uncommitted[n];
-      if (record.device) continue;
+      if (record.device || settled(record)) continue;
       if (record.serial == burst.serial)
-        return $sformatf("B of %s before its write to line %h committed", burst.describe(), record.line);
+        return $sformatf("B of %s before its %s to line %h committed", burst.describe(),
+                         (record.atomic != 0) ? "atomic" : "write", record.line);
       if (burst.opcode == IOCB_AXOP_BARRIER && record.order < burst.accept_order)
-        return $sformatf("B of barrier %s before the older write to line %h committed", burst.describe(),
-                         record.line);
+        return $sformatf("B of barrier %s before the older %s to line %h committed", burst.describe(),
+                         (record.atomic != 0) ? "atomic" : "write", record.line);
     end
     return "";
   endfunction
@@ -497,20 +687,18 @@ class iocb_ref_model;
     int last_commit = -1;
 
     if (!history.exists(line)) return "";
-    foreach (history[line][k]) begin
-      if (!history[line][k].committed) begin
-        owner = history[line][k];
-        break;
-      end
-    end
-    if (owner == null || behind_open_barrier(owner.order)) return "";
+    owner = oldest_open(line);
+    if (owner == null) return "";
+    if (owner.atomic != 0)
+      return $sformatf("SNOOP_RELEASED for line %h, which held no grant while the atomic to it was outstanding", line);
+    if (behind_open_barrier(owner.order)) return "";
     if (!owner.relaxed) begin
       foreach (id_writes[owner.id][n]) begin
         iocb_write_record older = id_writes[owner.id][n];
         if (older.line_order >= owner.line_order) break;
         if (!on_list(older, owner.id, owner.ido, owner.tag)) continue;
-        if (!older.committed) return "";
-        if (older.commit_cycle > last_commit) last_commit = older.commit_cycle;
+        if (!settled(older)) return "";
+        if (settle_cycle(older) > last_commit) last_commit = settle_cycle(older);
       end
     end
     if (last_commit >= snoop_cycle - SETTLE_CYCLES) return "";
@@ -539,7 +727,7 @@ class iocb_ref_model;
       base[line] = event_record.prior;
       base_poison[line] = 0;
     end
-    position = event_record.write_backs + event_record.cpu_writes
+    position = event_record.write_backs + event_record.atomics + event_record.cpu_writes
         - (change_offset.exists(line) ? change_offset[line] : 0);
     if (position < 0 || position > versions(line))
       return $sformatf("cpu%0d access to line %h after %0d changes, but the line has %0d writes", event_record.cpu,
@@ -682,6 +870,8 @@ class iocb_ref_model;
     device_txn.delete();
     device_open.delete();
     device_busy = 0;
+    atomic_records.delete();
+    atomics_sent.delete();
     return mismatches;
   endfunction
 endclass

@@ -52,6 +52,18 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "case_s5": begin iocb_test_case_s5 test = new(env); return test; end
     "case_s6": begin iocb_test_case_held_snoops test = new(env, 9); return test; end
     "error_registers": begin iocb_test_error_registers test = new(env); return test; end
+    "atomic_forms": begin iocb_test_atomic_forms test = new(env); return test; end
+    "atomic_broken": begin iocb_test_atomic_broken test = new(env); return test; end
+    "atomic_errors": begin iocb_test_atomic_errors test = new(env); return test; end
+    "atomic_timeout": begin iocb_test_atomic_timeout test = new(env); return test; end
+    "atomic_order": begin iocb_test_atomic_order test = new(env); return test; end
+    "atomic_observe": begin iocb_test_atomic_observe test = new(env); return test; end
+    "atomic_barrier": begin iocb_test_atomic_barrier test = new(env); return test; end
+    "atomic_steal": begin iocb_test_atomic_steal test = new(env); return test; end
+    "atomic_protocol": begin iocb_test_atomic_protocol test = new(env); return test; end
+    "atomic_trackers": begin iocb_test_atomic_trackers test = new(env); return test; end
+    "atomic_random": begin iocb_test_atomic_random test = new(env); return test; end
+    "atomic_directed": begin iocb_test_atomic_directed test = new(env); return test; end
     "atomic_rtl_smoke": begin iocb_test_atomic_rtl_smoke test = new(env); return test; end
     default: return null;
   endcase

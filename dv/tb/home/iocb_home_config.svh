@@ -8,6 +8,8 @@ class home_config;
   int own_latency_max = 40;
   int mem_latency_min = 20;
   int mem_latency_max = 40;
+  int atomic_latency_min = 20;          // ATOMIC arrival to the operation, before waiting for CPUs
+  int atomic_latency_max = 40;
   int cpu_latency_min = 2;
   int cpu_latency_max = 8;
   int steal_hold_min = 1;
@@ -35,12 +37,18 @@ class home_config;
   int reverse_grants = 0;               // batch size, 0 turns the mode off
   int reverse_flush_cycles = 200;       // a short batch is answered after this many quiet cycles
   int share_snoop_percent = 50;         // CPU reads of a bridge-owned line that snoop with SNP_SHARE
+  int atomic_snoop_percent = 0;         // atomics that first invalidate the bridge as a sharer
 
   // ERROR INJECTION
   bit [1:0] grant_error[bit [41:0]];
   bit [1:0] read_error[bit [41:0]];
   bit [1:0] completion_error[bit [41:0]];
   bit       read_poison[bit [41:0]];
+  bit [1:0] atomic_error[bit [41:0]];
+  bit       atomic_poison[bit [41:0]];
+
+  // READS HELD UNTIL THE TEST RELEASES THEM
+  bit       hold_reads[bit [41:0]];
 
   function new();
     foreach (home_table[index]) home_table[index] = 0;
@@ -76,6 +84,14 @@ class home_config;
 
   function void set_read_poison(bit [41:0] line);
     read_poison[line] = 1;
+  endfunction
+
+  function void set_atomic_error(bit [41:0] line, bit [1:0] code);
+    atomic_error[line] = code;
+  endfunction
+
+  function void set_atomic_poison(bit [41:0] line);
+    atomic_poison[line] = 1;
   endfunction
 
   function int line_delay(bit [41:0] line);

@@ -34,6 +34,7 @@ class home_model;
   int dirty_releases;
   int acks_after_write_back;
   int cpu_writes;
+  int atomics_behind_cpu;               // atomics that found a CPU operation on their line
 
   int now;
 
@@ -56,6 +57,7 @@ class home_model;
   home_request write_waiting[16][$];
   home_request reverse_batch[$];
   home_request reverse_release[$];
+  home_request held_reads[$];
   home_message reverse_last;
   int          last_write_arrival;
   home_request retried[16][2][$];
@@ -300,6 +302,8 @@ class home_model;
   // The bridge holds nothing after a drop. Data messages already taken
   // were applied on arrival, and their answers are dropped with the rest.
   function void drop_link();
+    foreach (txns[txn])
+      if (txns[txn].request.is_data && txns[txn].request.opcode == IOCB_DAT_ATOMIC) execute_atomic(txns[txn].request);
     foreach (lines[line]) begin
       home_line entry = lines[line];
       if (entry.owner == OWNER_BRIDGE) entry.owner = OWNER_NONE;
@@ -319,6 +323,7 @@ class home_model;
     due_list.delete();
     reverse_batch.delete();
     reverse_release.delete();
+    held_reads.delete();
     reverse_last = null;
     credit_grant_due.delete();
     snoops_out.delete();
@@ -543,16 +548,12 @@ class home_model;
     start_data_answer(request);
   endfunction
 
+  // An atomic waits for its latency and then, like a request, for every
+  // CPU operation on the line to finish, so no CPU holds the line while the
+  // home changes it.
   function void take_atomic(home_request request);
-    int         offset = -1;
-    int         size = 0;
-    int         operand;
-    bit [511:0] value;
-    bit [127:0] old_value;
-    bit [127:0] operand_value;
-    bit [127:0] swap_value;
-    bit [127:0] new_value;
-    bit         write;
+    int offset;
+    int size;
 
     if (!request.txn[IOCB_TXN_READ_BIT])
       error($sformatf("ATOMIC to line %h on write txn %h", request.line, request.txn));
@@ -560,13 +561,7 @@ class home_model;
     if (lines.exists(request.line) && lines[request.line].owner == OWNER_BRIDGE)
       error($sformatf("ATOMIC to line %h, which the bridge owns", request.line));
 
-    for (int index = 0; index < 64; index++) begin
-      if (request.mask[index]) begin
-        if (offset < 0) offset = index;
-        size++;
-      end
-    end
-    operand = (request.atomic == IOCB_AXOP_ATOMIC_CAS) ? size / 2 : size;
+    atomic_operand(request, offset, size);
     if (offset < 0 || request.mask != ((64'(1) << size) - 1) << offset || offset % size != 0
         || !(request.atomic inside {IOCB_AXOP_ATOMIC_ADD, IOCB_AXOP_ATOMIC_SWAP, IOCB_AXOP_ATOMIC_CAS})
         || (request.atomic == IOCB_AXOP_ATOMIC_CAS && !(size inside {8, 16, 32}))
@@ -575,6 +570,60 @@ class home_model;
                       request.line, request.mask));
       return;
     end
+
+    begin
+      home_txn record = new();
+      record.state = TXN_DATA;
+      record.request = request;
+      txns[int'(request.txn)] = record;
+    end
+    request.due = now + home_config::pick(cfg.atomic_latency_min, cfg.atomic_latency_max);
+    due_list[request.due].push_back(request);
+    atomics++;
+  endfunction
+
+  // First byte and byte count of the mask.
+  static function void atomic_operand(home_request request, output int offset, output int size);
+    offset = -1;
+    size = 0;
+    for (int index = 0; index < 64; index++) begin
+      if (request.mask[index]) begin
+        if (offset < 0) offset = index;
+        size++;
+      end
+    end
+  endfunction
+
+  // Read error and read poison injected on a line apply to atomics as well.
+  function bit [1:0] atomic_error(bit [41:0] line);
+    if (cfg.atomic_error.exists(line)) return cfg.atomic_error[line];
+    if (cfg.read_error.exists(line)) return cfg.read_error[line];
+    return IOCB_FAB_OK;
+  endfunction
+
+  function bit atomic_poison(bit [41:0] line);
+    return cfg.atomic_poison.exists(line) || cfg.read_poison.exists(line);
+  endfunction
+
+  // A result with an error code leaves memory as it was.
+  function void execute_atomic(home_request request);
+    int         offset;
+    int         size;
+    int         operand;
+    bit [511:0] value;
+    bit [127:0] old_value;
+    bit [127:0] operand_value;
+    bit [127:0] swap_value;
+    bit [127:0] new_value;
+    bit         write;
+    home_line   entry;
+
+    if (request.executed) return;
+    request.executed = 1;
+    entry = get_line(request.line);
+    entry.atomics++;
+    atomic_operand(request, offset, size);
+    operand = (request.atomic == IOCB_AXOP_ATOMIC_CAS) ? size / 2 : size;
 
     value = line_data(request.line);
     old_value = '0;
@@ -597,16 +646,14 @@ class home_model;
 
     request.result = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    for (int index = 0; index < operand; index++) begin
-      request.result[8*(offset+index)+:8] = old_value[8*index+:8];
-      if (write) value[8*(offset+index)+:8] = new_value[8*index+:8];
-    end
-    request.result_poison = line_poison(request.line) || cfg.read_poison.exists(request.line);
-    request.result_error = cfg.read_error.exists(request.line) ? cfg.read_error[request.line] : 0;
+    for (int index = 0; index < operand; index++) request.result[8*(offset+index)+:8] = old_value[8*index+:8];
+    request.result_poison = line_poison(request.line) || atomic_poison(request.line);
+    request.result_error = atomic_error(request.line);
+    if (request.result_error != 0) return;
+    if (write)
+      for (int index = 0; index < operand; index++) value[8*(offset+index)+:8] = new_value[8*index+:8];
     memory[request.line] = value;
     if (request.poison) memory_poison[request.line] = 1;
-    atomics++;
-    start_data_answer(request);
   endfunction
 
   // RESPONSES FROM THE BRIDGE
@@ -825,8 +872,14 @@ class home_model;
     if (!due_list.exists(now)) return;
     foreach (due_list[now][index]) begin
       home_request request = due_list[now][index];
-      if (request.is_data) send_data_answer(request);
-      else if (request.retry || retry_oldest(request)) send_retry(request);
+      if (request.is_data && request.opcode != IOCB_DAT_ATOMIC) send_data_answer(request);
+      else if (request.is_data) begin
+        home_line entry = get_line(request.line);
+        if (entry.active != null || entry.owner != OWNER_NONE) atomics_behind_cpu++;
+        entry.waiting.push_back(request);
+        mark(entry);
+      end else if (request.retry || retry_oldest(request)) send_retry(request);
+      else if (!request.write_lane && cfg.hold_reads.exists(request.line)) held_reads.push_back(request);
       else begin
         home_line entry = get_line(request.line);
         entry.waiting.push_back(request);
@@ -834,6 +887,20 @@ class home_model;
       end
     end
     due_list.delete(now);
+  endfunction
+
+  function void release_reads(bit [41:0] line);
+    cfg.hold_reads.delete(line);
+    for (int index = 0; index < held_reads.size(); ) begin
+      if (held_reads[index].line == line) begin
+        home_line entry = get_line(line);
+        entry.waiting.push_back(held_reads[index]);
+        mark(entry);
+        held_reads.delete(index);
+      end else begin
+        index++;
+      end
+    end
   endfunction
 
   function bit retry_oldest(home_request request);
@@ -922,7 +989,7 @@ class home_model;
   endfunction
 
   function int line_changes(bit [41:0] line);
-    return lines.exists(line) ? lines[line].write_backs + lines[line].cpu_writes : 0;
+    return lines.exists(line) ? lines[line].write_backs + lines[line].atomics + lines[line].cpu_writes : 0;
   endfunction
 
   function void answer_marked_lines();
@@ -930,11 +997,17 @@ class home_model;
       home_line entry = marked_lines.pop_front();
       entry.marked = 0;
       for (int index = 0; index < entry.waiting.size() && ready_to_answer(entry); ) begin
-        if (answer_held(entry.waiting[index])) begin
+        home_request request = entry.waiting[index];
+        if (answer_held(request)) begin
           index++;
           continue;
         end
-        void'(answer(entry, entry.waiting[index]));
+        if (request.is_data && entry.snoop_queued) break;
+        if (request.is_data && entry.sharer && chance(cfg.atomic_snoop_percent)) begin
+          send_snoop(entry, IOCB_SNP_INVALIDATE);
+          break;
+        end
+        void'(answer(entry, request));
         entry.waiting.delete(index);
       end
     end
@@ -945,6 +1018,11 @@ class home_model;
     message.txn = request.txn;
     message.home = request.home;
     message.request = request;
+    if (request.is_data) begin
+      execute_atomic(request);
+      send_data_answer(request);
+      return message;
+    end
     forget_waiting_write(request);
 
     case (request.opcode)
@@ -995,6 +1073,19 @@ class home_model;
       end
     endcase
     return message;
+  endfunction
+
+  // A data message that answers nothing the bridge waits for. The bridge
+  // must log it as a protocol error and drop it.
+  function void send_stray_data(bit [3:0] opcode, bit [8:0] txn, bit [41:0] line);
+    home_message message = new();
+    message.opcode = opcode;
+    message.txn = txn;
+    message.home = cfg.home_of(line);
+    message.line = line;
+    message.data = {16{$urandom}};
+    message.stray = 1;
+    dat_queue[message.home].push_back(message);
   endfunction
 
   // REVERSE GRANTS
@@ -1082,6 +1173,7 @@ class home_model;
     cpu_operation operation = entry.active;
 
     if (operation.phase == CPU_START) begin
+      if (entry.snoop_queued) return 0;
       if (entry.owner == OWNER_CPU && entry.dirty) collect(entry);
       if (entry.owner == OWNER_BRIDGE) begin
         if (!entry.grant_sent || entry.ack_pending) return 0;
@@ -1157,6 +1249,7 @@ class home_model;
     event_record.data = data;
     event_record.mask = operation.mask;
     event_record.write_backs = entry.write_backs;
+    event_record.atomics = entry.atomics;
     event_record.cpu_writes = entry.cpu_writes;
     cpu_events.push_back(event_record);
   endfunction
@@ -1365,6 +1458,7 @@ class home_model;
   // response and data channels overlap, so the channel is passed along.
   function void sent(home_message message, bit response);
     message.sent = 1;
+    if (message.stray) return;
     if (response) case (message.opcode)
       IOCB_RSP_RETRY: begin
         int lane = int'(message.request.write_lane);
@@ -1534,11 +1628,11 @@ class home_model;
       $display("home model: %0d injected message sets never sent", inject_queue.size());
     end
     if (snoops_out.size() > 0 || due_list.size() > 0 || reverse_batch.size() > 0 || reverse_release.size() > 0
-        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0) begin
+        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0 || held_reads.size() > 0) begin
       ok = 0;
-      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants pending",
+      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants, %0d held reads pending",
                snoops_out.size(), due_list.size(), reverse_batch.size() + reverse_release.size(),
-               cpu_incoming.size(), credit_grant_due.size());
+               cpu_incoming.size(), credit_grant_due.size(), held_reads.size());
     end
     for (int home = 0; home < 16; home++) begin
       if (snp_queue[home].size() + rsp_queue[home].size() + dat_queue[home].size() > 0) begin
@@ -1560,8 +1654,8 @@ class home_model;
   function void report();
     $display("home model: %0d read and %0d write requests, %0d grants, %0d retries, %0d credit grants",
              read_requests, write_requests, grants, retries, credit_grants);
-    $display("home model: %0d write-backs, %0d device writes, %0d atomics, %0d snoops (slowest %0d cycles), %0d releases",
-             write_backs, device_writes, atomics, snoop_count, snoop_latency_max, releases);
+    $display("home model: %0d write-backs, %0d device writes, %0d atomics (%0d behind a CPU), %0d snoops (slowest %0d cycles), %0d releases",
+             write_backs, device_writes, atomics, atomics_behind_cpu, snoop_count, snoop_latency_max, releases);
     $display("home model: %0d link ups, %0d reverse batches, %0d write-backs on reserved credits (%0d at most between data credits), %0d errors",
              link_ups, reverse_batches, reserved_data_messages, reserved_run_max, errors);
     $display("home model: %0d CPU writes, %0d grants after a dirty copy, %0d releases after SNP_SHARE, %0d of dirty grants, %0d acknowledgements after the write-back",

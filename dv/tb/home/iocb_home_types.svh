@@ -88,6 +88,7 @@ class home_request;
   bit [511:0] result;
   bit         result_poison;
   bit [1:0]   result_error;
+  bit         executed;                 // atomic carried out on memory
 endclass
 
 class home_line;
@@ -115,6 +116,7 @@ class home_line;
   bit          collected;               // dirty copy taken back since the last grant
   bit          dirty_grant;             // the current grant followed a collected dirty copy
   int          write_backs;             // comp 0 write-backs applied
+  int          atomics;                 // atomics performed, with or without a change
   int          cpu_writes;
 
   cpu_operation active;
@@ -155,6 +157,7 @@ class cpu_event;
   bit [511:0] data;
   bit [63:0]  mask;
   int         write_backs;
+  int         atomics;
   int         cpu_writes;
 endclass
 
@@ -176,6 +179,7 @@ class home_message;
   bit [41:0]   line;
   bit [7:0]    snoop_id;
   bit          sent;
+  bit          stray;                   // sent by a test to provoke a protocol error
   home_request request;
   home_line    target;
   home_grant   grant;
