@@ -889,20 +889,6 @@ class home_model;
     due_list.delete(now);
   endfunction
 
-  function void release_reads(bit [41:0] line);
-    cfg.hold_reads.delete(line);
-    for (int index = 0; index < held_reads.size(); ) begin
-      if (held_reads[index].line == line) begin
-        home_line entry = get_line(line);
-        entry.waiting.push_back(held_reads[index]);
-        mark(entry);
-        held_reads.delete(index);
-      end else begin
-        index++;
-      end
-    end
-  endfunction
-
   function bit retry_oldest(home_request request);
     return cfg.retry_oldest_write && request.write_lane && request.allow_retry
         && write_waiting[request.home].size() > 1 && write_waiting[request.home][0] == request;
@@ -1540,8 +1526,20 @@ class home_model;
     read_held[line] = 1;
   endfunction
 
+  // Reads held by hold_reads wait in their line, and reads held by the
+  // configuration's hold_reads wait in held_reads.
   function void release_reads(bit [41:0] line);
     read_held.delete(line);
+    cfg.hold_reads.delete(line);
+    for (int index = 0; index < held_reads.size(); ) begin
+      if (held_reads[index].line == line) begin
+        home_line entry = get_line(line);
+        entry.waiting.push_back(held_reads[index]);
+        held_reads.delete(index);
+      end else begin
+        index++;
+      end
+    end
     mark(get_line(line));
   endfunction
 
