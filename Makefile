@@ -105,6 +105,33 @@ $(BUILD_DIR)/sim/%/sim: FORCE
 test: $(addprefix test-,$(TEST_NAMES))
 	@scripts/test_summary.sh $(TEST_NAMES)
 
+# REGRESSION
+# Every line of dv/regress.list expands to one run per seed of the top-level
+# testbench, named regress_<test>_<build>_<seed>. The runs share the binaries
+# of make test. Run it outside CI, for example make -j3 regress.
+REGRESS_LINES := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' \
+	-e 's/^[[:space:]]*//' -e 's/[[:space:]]\+/|/g' dv/regress.list)
+
+regress_seeds = $(shell seq $(call test_field,$(1),3) \
+	$$(($(call test_field,$(1),3) + $(call test_field,$(1),4) - 1)))
+
+define REGRESS_RULES
+REGRESS_NAMES += regress_$(call test_field,$(1),1)_$(call test_field,$(1),2)_$(2)
+
+.PHONY: regress_$(call test_field,$(1),1)_$(call test_field,$(1),2)_$(2)
+regress_$(call test_field,$(1),1)_$(call test_field,$(1),2)_$(2): \
+		$(BUILD_DIR)/sim/$(call test_field,$(1),2)/iocb_tb/sim
+	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh $$@ $$< $(2) \
+		+TEST=$(call test_field,$(1),1) +SEED=$(2) $(call test_rest,$(1))
+endef
+
+$(foreach line,$(REGRESS_LINES),$(foreach seed,$(call regress_seeds,$(line)), \
+	$(eval $(call REGRESS_RULES,$(line),$(seed)))))
+
+.PHONY: regress
+regress: $(REGRESS_NAMES)
+	@scripts/test_summary.sh $(REGRESS_NAMES)
+
 # PLANTED FAULTS
 # Each row of dv/mutants.tsv is applied to its own copy of the tree.
 MUTANT_JOBS ?= 4

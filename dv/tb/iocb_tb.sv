@@ -15,6 +15,7 @@ package iocb_tb_pkg;
   `include "env/iocb_tests_corner.svh"
   `include "env/iocb_tests_target.svh"
   `include "env/iocb_tests_extra.svh"
+  `include "env/iocb_tests_stress.svh"
   `include "env/iocb_test_select.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

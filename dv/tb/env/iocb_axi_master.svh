@@ -9,6 +9,8 @@ class iocb_axi_master;
   int ar_percent = 100;
   int b_ready_percent = 100;
   int r_ready_percent = 100;
+  bit b_stopped;                        // bready held low regardless of the percentage
+  bit r_stopped;
 
   iocb_axi_burst aw_queue[$];
   iocb_axi_burst w_queue[$];
@@ -167,7 +169,7 @@ class iocb_axi_master;
     vif.arvalid <= ar_valid;
 
     // RESPONSE READY
-    vif.bready <= chance(b_ready_percent);
-    vif.rready <= chance(r_ready_percent);
+    vif.bready <= !b_stopped && chance(b_ready_percent);
+    vif.rready <= !r_stopped && chance(r_ready_percent);
   endfunction
 endclass

@@ -136,8 +136,12 @@ class iocb_env;
     if (fabric_vif.s_fab_dat_valid)
       $display("%0d dat in op %0d txn %h error %0d poison %0d", cycle, fabric_vif.s_fab_dat_opcode,
                fabric_vif.s_fab_dat_txn, fabric_vif.s_fab_dat_error, fabric_vif.s_fab_dat_poison);
-    if (axi_vif.awvalid && axi_vif.awready) $display("%0d AW id %h addr %h len %0d", cycle, axi_vif.awid, axi_vif.awaddr, axi_vif.awlen);
-    if (axi_vif.arvalid && axi_vif.arready) $display("%0d AR id %h addr %h len %0d", cycle, axi_vif.arid, axi_vif.araddr, axi_vif.arlen);
+    if (axi_vif.awvalid && axi_vif.awready)
+      $display("%0d AW id %h addr %h len %0d size %0d burst %0d user %h", cycle, axi_vif.awid, axi_vif.awaddr,
+               axi_vif.awlen, axi_vif.awsize, axi_vif.awburst, axi_vif.awuser);
+    if (axi_vif.arvalid && axi_vif.arready)
+      $display("%0d AR id %h addr %h len %0d size %0d burst %0d user %h", cycle, axi_vif.arid, axi_vif.araddr,
+               axi_vif.arlen, axi_vif.arsize, axi_vif.arburst, axi_vif.aruser);
     if (axi_vif.bvalid && axi_vif.bready) $display("%0d B id %h resp %0d", cycle, axi_vif.bid, axi_vif.bresp);
     if (axi_vif.rvalid && axi_vif.rready) $display("%0d R id %h resp %0d last %0d", cycle, axi_vif.rid, axi_vif.rresp, axi_vif.rlast);
   endfunction

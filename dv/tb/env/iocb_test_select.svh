@@ -20,6 +20,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
+    "stress": begin iocb_test_stress test = new(env); return test; end
     default: return null;
   endcase
 endfunction

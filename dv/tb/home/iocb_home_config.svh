@@ -19,6 +19,17 @@ class home_config;
   int credit_return_delay_min = 1;
   int credit_return_delay_max = 4;
 
+  // STALLS
+  // Each cycle, a channel that is not stalled starts a stall with the given
+  // chance. Credit stalls hold back the home's credit pulses to the bridge,
+  // and send stalls hold back its snoops, responses and data messages.
+  int credit_stall_percent = 0;
+  int credit_stall_min = 10;
+  int credit_stall_max = 100;
+  int send_stall_percent = 0;
+  int send_stall_min = 5;
+  int send_stall_max = 60;
+
   // CREDITS GIVEN AT LINK UP
   int rreq_credits = 16;
   int wreq_credits = 16;
@@ -32,6 +43,8 @@ class home_config;
   int reverse_grants = 0;               // batch size, 0 turns the mode off
   int reverse_flush_cycles = 200;       // a short batch is answered after this many quiet cycles
   int share_snoop_percent = 50;         // CPU reads of a bridge-owned line that snoop with SNP_SHARE
+
+  bit track_occupancy = 0;              // keep the peak count of open write and read transactions
 
   // ERROR INJECTION
   bit [1:0] grant_error[bit [41:0]];

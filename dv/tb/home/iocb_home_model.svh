@@ -27,6 +27,8 @@ class home_model;
   int link_ups;
   int reverse_batches;
   int reserved_data_messages;
+  int write_txns_peak;
+  int read_txns_peak;
 
   int now;
 
@@ -38,10 +40,12 @@ class home_model;
   home_line     lines[bit [41:0]];
   home_line     marked_lines[$];
   home_line     busy_lines[$];
+  bit [41:0]    requested_lines[$];     // lines of the latest new requests, for CPU tests
   cpu_operation cpu_incoming[$];
 
   // TRANSACTIONS
   home_txn     txns[int];
+  home_txn     stale_grants[int][$];    // granted txns reused before their write-back arrived
   home_grant   pending_acks[int][$];
   int          grant_serial;
   home_request due_list[int][$];
@@ -84,6 +88,8 @@ class home_model;
   int credit_due[4][int];
   bit pulse_driven[4];
   bit message_seen[4];
+  int credit_stall_until[4];
+  int send_stall_until[3];              // snoop, response, data
 
   bit trace;
 
@@ -222,7 +228,21 @@ class home_model;
     advance_cpu_operations();
     release_reverse_grants();
     answer_marked_lines();
+    if (cfg.track_occupancy) count_open_txns();
     drive();
+  endfunction
+
+  // An open write transaction holds its write tracker, so a peak equal to
+  // the tracker count shows that every tracker was in use at once.
+  function void count_open_txns();
+    int writes = 0;
+    int reads = 0;
+    foreach (txns[txn]) begin
+      if (txn >= (1 << IOCB_TXN_READ_BIT)) reads++;
+      else writes++;
+    end
+    if (writes > write_txns_peak) write_txns_peak = writes;
+    if (reads > read_txns_peak) read_txns_peak = reads;
   endfunction
 
   // LINK
@@ -277,6 +297,7 @@ class home_model;
       home_line entry = lines[line];
       if (entry.owner == OWNER_BRIDGE) entry.owner = OWNER_NONE;
       entry.sharer = 0;
+      entry.write_back_due = 0;
       entry.ack_pending = 0;
       entry.grant_sent = 0;
       entry.snoop_queued = 0;
@@ -286,6 +307,7 @@ class home_model;
         entry.active.phase = CPU_OWNED;
     end
     txns.delete();
+    stale_grants.delete();
     pending_acks.delete();
     due_list.delete();
     reverse_batch.delete();
@@ -400,8 +422,10 @@ class home_model;
     request.arrival = now;
 
     if (bridge_hand[HOME_CHANNEL_DAT] <= cfg.snoop_depth) begin
+      // A held snoop may be answered before its write-back leaves, and
+      // that write-back still uses a reserved credit.
       bit parked = request.opcode inside {IOCB_DAT_WB_FULL, IOCB_DAT_WB_PARTIAL} && !request.comp
-          && lines.exists(request.line) && lines[request.line].snoop_sent;
+          && lines.exists(request.line) && (lines[request.line].snoop_sent || lines[request.line].write_back_due);
       if (!parked)
         error($sformatf("data message (opcode %0d, line %h) took one of the %0d reserved data credits",
                         request.opcode, request.line, cfg.snoop_depth));
@@ -427,14 +451,19 @@ class home_model;
     home_line entry = get_line(request.line);
     bit [63:0] mask = (request.opcode == IOCB_DAT_WB_FULL) ? '1 : request.mask;
 
-    if (request.txn[IOCB_TXN_READ_BIT] || !txns.exists(int'(request.txn))
-        || txns[int'(request.txn)].state != TXN_GRANTED) begin
+    int stale = -1;
+
+    if (stale_grants.exists(int'(request.txn)))
+      foreach (stale_grants[int'(request.txn)][index])
+        if (stale < 0 && stale_grants[int'(request.txn)][index].target.line == request.line) stale = index;
+    if (stale < 0 && (request.txn[IOCB_TXN_READ_BIT] || !txns.exists(int'(request.txn))
+                   || txns[int'(request.txn)].state != TXN_GRANTED)) begin
       error($sformatf("write-back of line %h on txn %h, which holds no grant", request.line, request.txn));
       write_bytes(request.line, request.data, mask, request.poison);
       return;
     end
 
-    record = txns[int'(request.txn)];
+    record = (stale >= 0) ? stale_grants[int'(request.txn)][stale] : txns[int'(request.txn)];
     if (!record.grant_sent)
       error($sformatf("write-back of line %h on txn %h before its grant was sent", request.line, request.txn));
     if (record.target.line != request.line) begin
@@ -456,15 +485,28 @@ class home_model;
     entry.sharer = 0;
     entry.grant_sent = 0;
     if (entry.snoop_sent) entry.write_back_since_snoop = 1;
+    entry.write_back_due = 0;
     if (entry.active != null && entry.active.phase == CPU_WAIT_WRITE_BACK) entry.active.phase = CPU_OWNED;
-    txns.delete(int'(request.txn));
+    if (stale < 0) begin
+      txns.delete(int'(request.txn));
+    end else begin
+      stale_grants[int'(request.txn)].delete(stale);
+      if (stale_grants[int'(request.txn)].size() == 0) stale_grants.delete(int'(request.txn));
+    end
     mark(entry);
   endfunction
 
+  // A granted txn that is reused is kept aside after the error, so that its
+  // late write-back still finds its line and the run goes on to show later
+  // faults.
   function bit txn_free(home_request request, string what);
-    if (!txns.exists(int'(request.txn))) return 1;
+    int key = int'(request.txn);
+    if (!txns.exists(key)) return 1;
     error($sformatf("%s on txn %h, which is still outstanding", what, request.txn));
-    return 0;
+    if (txns[key].state != TXN_GRANTED) return 0;
+    stale_grants[key].push_back(txns[key]);
+    txns.delete(key);
+    return 1;
   endfunction
 
   function void start_data_answer(home_request request);
@@ -623,6 +665,7 @@ class home_model;
     entry.snoop_queued = 0;
     entry.sharer = 0;
 
+    if (opcode == IOCB_RSP_SNOOP_INVALID && entry.owner == OWNER_BRIDGE) entry.write_back_due = 1;
     if (opcode == IOCB_RSP_SNOOP_RELEASED) begin
       if (entry.owner != OWNER_BRIDGE) begin
         error($sformatf("SNOOP_RELEASED for line %h, which the bridge does not own", entry.line));
@@ -695,6 +738,10 @@ class home_model;
       txns[int'(request.txn)] = record;
     end
     if (write_lane) write_waiting[request.home].push_back(request);
+    if (request.allow_retry) begin
+      requested_lines.push_back(request.line);
+      if (requested_lines.size() > 32) void'(requested_lines.pop_front());
+    end
 
     // SCHEDULE
     if (request.allow_retry && chance(cfg.retry_percent)) begin
@@ -904,9 +951,9 @@ class home_model;
     home_request request;
     home_line    entry;
 
-    if (cfg.reverse_grants <= 0) return;
-    if (reverse_batch.size() >= cfg.reverse_grants
-        || (reverse_batch.size() > 0 && now - last_write_arrival >= cfg.reverse_flush_cycles)) begin
+    if (cfg.reverse_grants <= 0 && reverse_batch.size() == 0 && reverse_release.size() == 0) return;
+    if (reverse_batch.size() > 0 && (cfg.reverse_grants <= 0 || reverse_batch.size() >= cfg.reverse_grants
+                                     || now - last_write_arrival >= cfg.reverse_flush_cycles)) begin
       while (reverse_batch.size() > 0) reverse_release.push_back(reverse_batch.pop_back());
       reverse_batches++;
     end
@@ -1081,8 +1128,10 @@ class home_model;
         owed[channel] += credit_due[channel][now];
         credit_due[channel].delete(now);
       end
+      if (now >= credit_stall_until[channel] && chance(cfg.credit_stall_percent))
+        credit_stall_until[channel] = now + home_config::pick(cfg.credit_stall_min, cfg.credit_stall_max);
       pulse_driven[channel] = up && owed[channel] > 0
-          && bridge_hand[channel] < CREDIT_MAX;
+          && bridge_hand[channel] < CREDIT_MAX && now >= credit_stall_until[channel];
       if (pulse_driven[channel]) owed[channel]--;
     end
     if (trace && (pulse_driven[0] || pulse_driven[1] || pulse_driven[2] || pulse_driven[3]))
@@ -1093,8 +1142,12 @@ class home_model;
     vif.m_fab_dat_credit <= pulse_driven[HOME_CHANNEL_DAT];
     vif.m_fab_rsp_credit <= pulse_driven[HOME_CHANNEL_RSP];
 
+    foreach (send_stall_until[channel])
+      if (now >= send_stall_until[channel] && chance(cfg.send_stall_percent))
+        send_stall_until[channel] = now + home_config::pick(cfg.send_stall_min, cfg.send_stall_max);
+
     // SNOOP
-    message = (up && snp_credits > 0) ? pick_message(snp_queue) : null;
+    message = (up && snp_credits > 0 && now >= send_stall_until[0]) ? pick_message(snp_queue) : null;
     vif.s_fab_snp_valid <= message != null;
     if (message != null) begin
       snp_credits--;
@@ -1110,7 +1163,7 @@ class home_model;
     end
 
     // RESPONSE
-    message = (up && rsp_in_credits > 0) ? pick_message(rsp_queue) : null;
+    message = (up && rsp_in_credits > 0 && now >= send_stall_until[1]) ? pick_message(rsp_queue) : null;
     vif.s_fab_rsp_valid <= message != null;
     if (message != null) begin
       rsp_in_credits--;
@@ -1124,7 +1177,7 @@ class home_model;
     end
 
     // DATA
-    message = (up && dat_in_credits > 0) ? pick_message(dat_queue) : null;
+    message = (up && dat_in_credits > 0 && now >= send_stall_until[2]) ? pick_message(dat_queue) : null;
     vif.s_fab_dat_valid <= message != null;
     if (message != null) begin
       dat_in_credits--;
@@ -1189,6 +1242,11 @@ class home_model;
       if (shown++ < 8)
         $display("home model: txn %h (line %h, opcode %0d) still open in state %s", txn,
                  txns[txn].request.line, txns[txn].request.opcode, txns[txn].state.name());
+    end
+    foreach (stale_grants[txn]) begin
+      ok = 0;
+      if (shown++ < 8)
+        $display("home model: reused txn %h never wrote back line %h", txn, stale_grants[txn][0].target.line);
     end
     foreach (pending_acks[txn]) begin
       ok = 0;

@@ -79,6 +79,7 @@ class home_line;
   bit [7:0]    snoop_id;
   int          snoop_home;
   bit          write_back_since_snoop;
+  bit          write_back_due;          // answered SNOOP_INVALID while the bridge still owns the line
 
   cpu_operation active;
   cpu_operation cpu_queue[$];
