@@ -276,6 +276,47 @@ Readings of the specification
 * A commit is the cycle its write-back is sent, so B of a write whose
   write-back still waits for a credit is early.
 
+Stress and regression
+---------------------
+
+The stress tests (``top_stress_small``, ``_mid`` and ``_full``) run deep random
+traffic through the top-level testbench. Reads and writes come from two
+generators, each keeping up to 12 bursts waiting in the master (48 at the mid
+and full builds), and 30% of bursts fall in a two-page window that every ID
+and tag shares. Both CPUs read or steal a line that the bridge has just
+requested, every 1 to 6 cycles. The home starts with 4 to 16 credits on each
+request lane and ``SNOOP_DEPTH + 1`` to 16 data and response credits, so the
+snoop credit reserve binds.
+
+The traffic runs in phases of a random number of bursts. Each phase draws:
+
+* ownership and memory latencies from 1 to 40, 200 to 400 or 1 to 400 cycles,
+* random grant order, or exact reverse order in batches of 4 up to
+  ``WRITE_TRACKERS`` requests,
+* RETRY on both lanes at up to 30%, early credit grants and retries of the
+  oldest write,
+* credit returns delayed by up to 80 cycles, stalls of 10 to 100 cycles in the
+  home's credit pulses and stalls of 5 to 60 cycles in its snoops, responses
+  and data messages,
+* AXI backpressure, with B or R held low for 20 to 400 cycles at a time,
+* reads only, writes only or both. The second phase is one of reads only,
+  with memory answering after 380 to 400 cycles, and the third one of writes
+  only, with ownership after 200 to 400 cycles. Both are long enough to fill
+  the trackers and have no credit delays.
+
+Besides the checks of every top-level test, among them the 24-cycle snoop
+answer bound on every snoop, a stress test fails unless the home saw
+``WRITE_TRACKERS`` write and ``READ_TRACKERS`` read transactions open at the
+same time, RETRY on both lanes and at least one snoop. The plusarg
+``+AMPLE_CREDITS`` keeps 16 data and response credits and returns them
+without stalls. It is used to separate faults that need a credit shortage.
+
+``make regress`` runs the random, shared-window and stress tests at every
+build over fixed seeds, one run for each seed of a line of
+``dv/regress.list``, and ends with a count of passed and failed runs. It is
+not part of CI. A seed that fails is added to ``dv/tests.list`` with its own
+name and listed in ``dv/known_issues.list``.
+
 Cover points to collect
 -----------------------
 

@@ -15,6 +15,7 @@ class iocb_test_stress extends iocb_test;
   int        thieves_running;
   int        phases;
   int        sent;
+  int        phase_bursts;
   bit        writes_paused;             // a phase of reads only
   bit        reads_paused;
   int        reverse_phases;
@@ -27,7 +28,7 @@ class iocb_test_stress extends iocb_test;
   virtual function void configure();
     home_config cfg = env.cfg;
 
-    bursts = (env.data_width >= 512) ? 600 : 800;
+    bursts = (env.data_width >= 512) ? 400 : 800;
     void'($value$plusargs("BURSTS=%d", bursts));
     depth = (env.read_trackers >= 64) ? 48 : 12;
     env.watchdog_cycles = (env.data_width >= 512) ? 120000 : 400000;
@@ -39,8 +40,8 @@ class iocb_test_stress extends iocb_test;
     // from the others.
     ample_credits = $test$plusargs("AMPLE_CREDITS");
     cfg.track_occupancy = 1;
-    cfg.rreq_credits = home_config::pick(1, 8);
-    cfg.wreq_credits = home_config::pick(1, 8);
+    cfg.rreq_credits = home_config::pick(4, 16);
+    cfg.wreq_credits = home_config::pick(4, 16);
     cfg.dat_credits = ample_credits ? 16 : home_config::pick(cfg.snoop_depth + 1, 16);
     cfg.rsp_credits = ample_credits ? 16 : home_config::pick(cfg.snoop_depth + 1, 16);
     cfg.own_latency_min = 1;
@@ -95,8 +96,9 @@ class iocb_test_stress extends iocb_test;
     cfg.send_stall_percent = home_config::pick(0, 3);
 
     // Traffic mix. Reads of an ID wait while its writes cannot allocate, so
-    // phases of reads only are needed to fill the read trackers.
-    case ($urandom_range(5, 0))
+    // phases of reads only are needed to fill the read trackers. The second
+    // phase is one of reads only and the third one of writes only.
+    case ((phases == 2) ? 0 : (phases == 3) ? 1 : $urandom_range(4, 0))
       0: {writes_paused, reads_paused} = 2'b10;
       1: {writes_paused, reads_paused} = 2'b01;
       default: {writes_paused, reads_paused} = 2'b00;
@@ -104,6 +106,31 @@ class iocb_test_stress extends iocb_test;
     traffic.max_lines = chance(50) ? 4 : 8;
     traffic.barrier_percent = chance(70) ? 0 : 1;
     random_backpressure();
+
+    phase_bursts = home_config::pick(bursts / 40 + 1, bursts / 10 + 1);
+
+    // A phase of reads only also fills the read trackers. The home sees a
+    // read only until its data comes back, and a read whose data waits for
+    // older reads of its ID still holds its tracker. So memory answers after
+    // 380 to 400 cycles, and every read sent early in the phase is still
+    // open when the first data returns. Credits come back at once, because
+    // a request lane sends at most its credits per return delay.
+    if (writes_paused || reads_paused) begin
+      cfg.credit_return_delay_max = 4;
+      cfg.credit_stall_percent = 0;
+    end
+    if (writes_paused) begin
+      cfg.mem_latency_min = LATENCY_LIMIT - 20;
+      cfg.mem_latency_max = LATENCY_LIMIT;
+      traffic.max_lines = 8;
+      env.master.r_ready_percent = 100;
+      if (phase_bursts < env.read_trackers / 2) phase_bursts = env.read_trackers / 2;
+    end
+    if (reads_paused) begin
+      cfg.own_latency_min = LATENCY_LIMIT / 2;
+      cfg.own_latency_max = LATENCY_LIMIT;
+      if (phase_bursts < env.write_trackers / 2) phase_bursts = env.write_trackers / 2;
+    end
   endfunction
 
   // A phase lasts for a number of bursts, because the builds run at very
@@ -112,7 +139,7 @@ class iocb_test_stress extends iocb_test;
     while (!generators_done) begin
       int phase_end;
       new_phase();
-      phase_end = sent + home_config::pick(bursts / 40 + 1, bursts / 10 + 1);
+      phase_end = sent + phase_bursts;
       while (!generators_done && sent < phase_end) @(posedge env.axi_vif.clk);
     end
   endtask
@@ -121,7 +148,7 @@ class iocb_test_stress extends iocb_test;
   task response_stalls();
     while (!generators_done) begin
       env.wait_cycles(home_config::pick(50, 600));
-      if (generators_done || !chance(50)) continue;
+      if (generators_done || writes_paused || !chance(50)) continue;
       env.master.b_stopped = chance(60);
       env.master.r_stopped = !env.master.b_stopped || chance(50);
       env.wait_cycles(home_config::pick(20, 400));
