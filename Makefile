@@ -15,6 +15,9 @@ MACRO_MODELS := rtl/common/asap7/fakeregfile_128x64.v rtl/common/asap7/fakeregfi
 FULL_PARAMETERS = $(shell grep -- '^-G' rtl/iocb_full.f)
 
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique --quiet
+# Test binaries are compiled without optimization. The larger unit testbenches
+# then compile in a quarter of the time, and every test still runs in seconds.
+SIM_OPT ?= -MAKEFLAGS OPT_FAST=-O0
 TEST_TIMEOUT ?= 900
 
 .PHONY: all lint elab test model mutants clean FORCE
@@ -79,6 +82,7 @@ tb_name = $(basename $(notdir $(1)))
 
 define TEST_RULES
 TEST_NAMES += $(call test_field,$(1),1)
+TEST_NAMES_$(call test_field,$(1),2) += $(call test_field,$(1),1)
 TB_FILE_$(call tb_name,$(call test_field,$(1),3)) := $(call test_field,$(1),3)
 
 .PHONY: test-$(call test_field,$(1),1)
@@ -97,12 +101,16 @@ build_files = $(if $(filter none,$(1)),,-f rtl/iocb_$(1).f)
 # tests then fail in the runner instead of stopping the other tests.
 $(BUILD_DIR)/sim/%/sim: FORCE
 	@mkdir -p $(@D)
-	+@$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) -o sim $(WAIVERS) +incdir+rtl/include \
+	+@$(VERILATOR) $(SIM_FLAGS) $(SIM_OPT) -Mdir $(@D) -o sim $(WAIVERS) +incdir+rtl/include \
 		$(call build_files,$(word 1,$(subst /, ,$*))) \
 		-f $(ASSERTIONS) -f $(TB_FILE_$(notdir $*)) > $(@D)/build.log 2>&1 \
 		|| { rm -f $@; echo "BUILD FAILED $* (see $(@D)/build.log)"; }
 
-test: $(addprefix test-,$(TEST_NAMES))
+# Tests of the largest builds are listed first, so that make starts their
+# testbench builds first and the long builds do not finish last.
+TEST_ORDER := $(TEST_NAMES_full) $(TEST_NAMES_mid) $(TEST_NAMES_small) $(TEST_NAMES_none)
+
+test: $(addprefix test-,$(TEST_ORDER))
 	@scripts/test_summary.sh $(TEST_NAMES)
 
 # REGRESSION
