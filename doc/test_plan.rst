@@ -311,8 +311,8 @@ same time, RETRY on both lanes and at least one snoop. The plusarg
 ``+AMPLE_CREDITS`` keeps 16 data and response credits and returns them
 without stalls. It is used to separate faults that need a credit shortage.
 
-``make regress`` runs the random, shared-window and stress tests at every
-build over fixed seeds, one run for each seed of a line of
+``make regress`` runs the random, shared-window, stress and litmus tests at
+every build over fixed seeds, one run for each seed of a line of
 ``dv/regress.list``, and ends with a count of passed and failed runs. It is
 not part of CI. A seed that fails is added to ``dv/tests.list`` with its own
 name and listed in ``dv/known_issues.list``.
