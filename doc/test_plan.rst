@@ -317,6 +317,36 @@ every build over fixed seeds, one run for each seed of a line of
 not part of CI. A seed that fails is added to ``dv/tests.list`` with its own
 name and listed in ``dv/known_issues.list``.
 
+We ran ``make -j3 regress`` once (204 runs, 22 minutes on the shared
+machine), before the last change to the phase of reads only. It reported 154
+passed and 50 failed.
+
+=================================  ====  ======  ======
+Runs                               Runs  Passed  Failed
+=================================  ====  ======  ======
+stress, full                       8     0       8
+stress, mid                        16    0       16
+stress, mid, ``+AMPLE_CREDITS``    6     6       0
+stress, small                      30    4       26
+stress, small, ``+AMPLE_CREDITS``  10    10      0
+random, every build                82    82      0
+random_shared, small               24    24      0
+litmus and litmus_share            28    28      0
+=================================  ====  ======  ======
+
+Every failure is the known write-back fault of the stress tests. A write is
+committed while it waits for a data credit, so B, a snoop miss, the next
+request of its tracker or a younger write-back can leave before its
+write-back. The runs with ample credits all pass. Because the fault has one
+cause, the failing seeds were not added one by one. ``top_stress_small``,
+``_mid`` and ``_full`` carry it in ``dv/tests.list``. The runs also showed
+that the full build did not fill its trackers. The eight runs had at most
+120 to 231 of 256 read trackers and 114 to 128 of 128 write trackers open at
+once, and two mid runs reached 31 of 32 read trackers. The phase of reads
+only now lets earlier writes drain first, because writes that wait to
+allocate hold back the reads of their IDs and with them AR. This change was
+run at the small and mid builds only.
+
 Cover points to collect
 -----------------------
 

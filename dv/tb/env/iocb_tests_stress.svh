@@ -124,6 +124,17 @@ class iocb_test_stress extends iocb_test;
       cfg.mem_latency_max = LATENCY_LIMIT;
       traffic.max_lines = 8;
       env.master.r_ready_percent = 100;
+
+      // Writes still waiting to allocate hold back later reads of their
+      // IDs, and with them the AR channel, so the writes of the last phase
+      // drain quickly and AR never waits.
+      cfg.own_latency_min = 1;
+      cfg.own_latency_max = 40;
+      if (cfg.reverse_grants > 0) begin
+        cfg.reverse_grants = 0;
+        reverse_phases--;
+      end
+      env.master.ar_percent = 100;
       if (phase_bursts < env.read_trackers / 2) phase_bursts = env.read_trackers / 2;
     end
     if (reads_paused) begin
