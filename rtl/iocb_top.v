@@ -126,6 +126,7 @@ module iocb_top #(
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
+  localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
   localparam B_BURSTS = WRITE_TRACKERS;
   localparam R_BURSTS = READ_TRACKERS;
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
@@ -310,6 +311,7 @@ module iocb_top #(
   wire [LINE_ADDR_WIDTH-1:0] rline_line;
   wire [IOCB_LINE_BYTES-1:0] rline_mask;
   wire [IOCB_STAMP_WIDTH-1:0] rline_stamp;
+  wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
   wire [R_INDEX_WIDTH-1:0] rline_rbidx;
 
   // BURST RECORDS
@@ -454,6 +456,7 @@ module iocb_top #(
   wire wb_poison;
   wire wb_comp;
   wire wb_reserved;
+  wire [IOCB_CREDIT_WIDTH-1:0] wb_credits;
   wire ack_valid;
   wire ack_ready;
   wire [WT_INDEX_WIDTH-1:0] ack_index;
@@ -524,12 +527,14 @@ module iocb_top #(
   wire wt_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] wt_err_type;
   wire [WT_INDEX_WIDTH-1:0] wt_err_index;
+  wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] wt_err_counts;
   wire rt_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] rt_err_type;
   wire [RT_INDEX_WIDTH-1:0] rt_err_index;
   wire fp_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] fp_err_type;
   wire [LINE_ADDR_WIDTH-1:0] fp_err_line;
+  wire [IOCB_FP_ERROR_COUNT_WIDTH-1:0] fp_err_count;
 
   // ERROR LOG
   wire [IOCB_ERR_TYPES-1:0] int_status;
@@ -623,6 +628,7 @@ module iocb_top #(
       .m_rline_line(rline_line),
       .m_rline_mask(rline_mask),
       .m_rline_stamp(rline_stamp),
+      .m_read_frontier(read_frontier),
       .m_rline_rbidx(rline_rbidx),
       .m_bburst_valid(bburst_valid),
       .m_bburst_ready(bburst_ready),
@@ -713,6 +719,7 @@ module iocb_top #(
       .s_rline_line(rline_line),
       .s_rline_mask(rline_mask),
       .s_rline_stamp(rline_stamp),
+      .s_read_frontier(read_frontier),
       .s_rline_rbidx(rline_rbidx),
       .wt_free_valid(wt_free_valid),
       .wt_free_index(wt_free_index),
@@ -824,6 +831,7 @@ module iocb_top #(
       .m_wb_poison(wb_poison),
       .m_wb_comp(wb_comp),
       .m_wb_reserved(wb_reserved),
+      .m_wb_credits(wb_credits),
       .m_ack_valid(ack_valid),
       .m_ack_ready(ack_ready),
       .m_ack_index(ack_index),
@@ -841,7 +849,8 @@ module iocb_top #(
       .s_wdat_error(wdat_error),
       .err_valid(wt_err_valid),
       .err_type(wt_err_type),
-      .err_index(wt_err_index)
+      .err_index(wt_err_index),
+      .err_counts(wt_err_counts)
   );
 
   iocb_read_tracker #(
@@ -1084,6 +1093,7 @@ module iocb_top #(
       .s_wb_poison(wb_poison),
       .s_wb_comp(wb_comp),
       .s_wb_reserved(wb_reserved),
+      .s_wb_credits(wb_credits),
       .s_ack_valid(ack_valid),
       .s_ack_ready(ack_ready),
       .s_ack_index(ack_index),
@@ -1134,7 +1144,8 @@ module iocb_top #(
       .link_up(link_up),
       .err_valid(fp_err_valid),
       .err_type(fp_err_type),
-      .err_line(fp_err_line)
+      .err_line(fp_err_line),
+      .err_count(fp_err_count)
   );
 
   iocb_maint_atomic #(
@@ -1180,12 +1191,14 @@ module iocb_top #(
       .wt_err_valid(wt_err_valid),
       .wt_err_type(wt_err_type),
       .wt_err_index(wt_err_index),
+      .wt_err_counts(wt_err_counts),
       .rt_err_valid(rt_err_valid),
       .rt_err_type(rt_err_type),
       .rt_err_index(rt_err_index),
       .fp_err_valid(fp_err_valid),
       .fp_err_type(fp_err_type),
       .fp_err_line(fp_err_line),
+      .fp_err_count(fp_err_count),
       .wt_line_flat(wt_line_flat),
       .rt_line_flat(rt_line_flat),
       .wt_id_flat(wt_id_flat),

@@ -74,6 +74,8 @@ class iocb_scoreboard;
     burst.split();
     expect_r.burst = burst;
     expect_r.local_resp = model.local_result(burst);
+    model.count_local_error(expect_r.local_resp);
+    model.read_accepted(burst, expect_r.local_resp);
     foreach (burst.ops[n]) expect_r.lowest.push_back(model.lowest_version(burst, burst.ops[n].line));
     r_expect[burst.id].push_back(expect_r);
     reads_accepted++;
@@ -90,6 +92,10 @@ class iocb_scoreboard;
     expect_b = b_expect[id].pop_front();
     model.b_done[expect_b.burst.serial] = 1;
     expect_b.burst.done = 1;
+    begin
+      string message = model.b_check(expect_b.burst);
+      if (message != "") error($sformatf("cycle %0d: %s", cycle, message));
+    end
     if (resp != expect_b.resp)
       error($sformatf("cycle %0d: B resp %0d for %s, expected %0d", cycle, resp,
                       expect_b.burst.describe(), expect_b.resp));
@@ -175,6 +181,30 @@ class iocb_scoreboard;
       return;
     end
 
+    // READ TIMEOUT OF ONE BURST
+    if (model.read_timeout_burst.exists(burst.serial) && model.read_timeout_burst[burst.serial].exists(line)) begin
+      if (expect_r.op_resp != IOCB_RESP_SLVERR || expect_r.op_user != 0)
+        error($sformatf("%s: resp %0d ruser %0d, expected SLVERR and 0 for a read timeout", where,
+                        expect_r.op_resp, expect_r.op_user));
+      else if ((expect_r.op_data & iocb_ref_model::mask_bits(op.mask)) != 0)
+        error($sformatf("%s: timed out line carries nonzero data", where));
+      return;
+    end
+
+    // MAINTENANCE AND TIMEOUTS
+    if (burst.opcode inside {IOCB_AXOP_CLEAN, IOCB_AXOP_INVALIDATE} || model.read_timeout.exists(line)) begin
+      bit [1:0] expected = IOCB_RESP_SLVERR;
+      if (!model.read_timeout.exists(line))
+        expected = model.completion_error.exists(line) ? iocb_ref_model::fabric_response(model.completion_error[line])
+                                                       : IOCB_RESP_OKAY;
+      if (expect_r.op_resp != expected || expect_r.op_user != 0)
+        error($sformatf("%s: resp %0d ruser %0d, expected %0d and 0", where, expect_r.op_resp, expect_r.op_user,
+                        expected));
+      else if ((expect_r.op_data & iocb_ref_model::mask_bits(op.mask)) != 0)
+        error($sformatf("%s: beats carry nonzero data", where));
+      return;
+    end
+
     // FABRIC ERRORS
     if (model.read_error.exists(line) && model.read_error[line] != IOCB_FAB_OK) begin
       bit [1:0] expected = iocb_ref_model::fabric_response(model.read_error[line]);
@@ -223,6 +253,18 @@ class iocb_scoreboard;
       error($sformatf("%s: resp %0d ruser %0d data %h matches no version %0d to %0d (newest %h)",
                       where, expect_r.op_resp, expect_r.op_user, expect_r.op_data & iocb_ref_model::mask_bits(op.mask),
                       lowest, highest, value & iocb_ref_model::mask_bits(op.mask)));
+    end
+  endfunction
+
+  // A directed test may know that a line of an accepted read must see a
+  // later write, for example one committed before the read's ordering point.
+  function void require_version(iocb_axi_burst burst, int op, int version);
+    if (!r_expect.exists(burst.id)) return;
+    foreach (r_expect[burst.id][n]) begin
+      if (r_expect[burst.id][n].burst == burst) begin
+        if (r_expect[burst.id][n].lowest[op] < version) r_expect[burst.id][n].lowest[op] = version;
+        return;
+      end
     end
   endfunction
 
