@@ -424,7 +424,13 @@ that the full build did not fill its trackers. The eight runs had at most
 once, and two mid runs reached 31 of 32 read trackers. The phase of reads
 only now lets earlier writes drain first, because writes that wait to
 allocate hold back the reads of their IDs and with them AR. This change was
-run at the small and mid builds only.
+run at the small build only.
+
+The regression ran before the commit of a write was made to wait for an
+unreserved data credit. With that change, ``top_stress_small`` first fails
+after 44,558 cycles instead of within the first few hundred, with the same
+fault. A held write-back can still take the credit that a queued write-back
+counted on. The regression has not been run again since.
 
 Cover points to collect
 -----------------------
