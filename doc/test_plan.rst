@@ -430,7 +430,9 @@ The regression ran before the commit of a write was made to wait for an
 unreserved data credit. With that change, ``top_stress_small`` first fails
 after 44,558 cycles instead of within the first few hundred, with the same
 fault. A held write-back can still take the credit that a queued write-back
-counted on. The regression has not been run again since.
+counted on. ``top_stress_mid`` now passes with all trackers filled, and
+``top_stress_full`` has not been run since. The regression has not been run
+again either.
 
 Cover points to collect
 -----------------------
