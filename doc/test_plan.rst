@@ -464,6 +464,85 @@ Readings of the specification
   read to see a younger write that committed before the read's ordering
   point.
 
+Stress and regression
+---------------------
+
+The stress tests (``top_stress_small``, ``_mid`` and ``_full``) run deep random
+traffic through the top-level testbench. Reads and writes come from two
+generators, each keeping up to 12 bursts waiting in the master (48 at the mid
+and full builds), and 30% of bursts fall in a two-page window that every ID
+and tag shares. Both CPUs read or steal a line that the bridge has just
+requested, every 1 to 6 cycles. The home starts with 4 to 16 credits on each
+request lane and ``SNOOP_DEPTH + 1`` to 16 data and response credits, so the
+snoop credit reserve binds.
+
+The traffic runs in phases of a random number of bursts. Each phase draws:
+
+* ownership and memory latencies from 1 to 40, 200 to 400 or 1 to 400 cycles,
+* random grant order, or exact reverse order in batches of 4 up to
+  ``WRITE_TRACKERS`` requests,
+* RETRY on both lanes at up to 30%, early credit grants and retries of the
+  oldest write,
+* credit returns delayed by up to 80 cycles, stalls of 10 to 100 cycles in the
+  home's credit pulses and stalls of 5 to 60 cycles in its snoops, responses
+  and data messages,
+* AXI backpressure, with B or R held low for 20 to 400 cycles at a time,
+* reads only, writes only or both. The second phase is one of reads only,
+  with memory answering after 380 to 400 cycles, and the third one of writes
+  only, with ownership after 200 to 400 cycles. Both are long enough to fill
+  the trackers and have no credit delays.
+
+Besides the checks of every top-level test, among them the 24-cycle snoop
+answer bound on every snoop, a stress test fails unless the home saw
+``WRITE_TRACKERS`` write and ``READ_TRACKERS`` read transactions open at the
+same time, RETRY on both lanes and at least one snoop. The plusarg
+``+AMPLE_CREDITS`` keeps 16 data and response credits and returns them
+without stalls. It is used to separate faults that need a credit shortage.
+
+``make regress`` runs the random, shared-window, stress and litmus tests at
+every build over fixed seeds, one run for each seed of a line of
+``dv/regress.list``, and ends with a count of passed and failed runs. It is
+not part of CI. A seed that fails is added to ``dv/tests.list`` with its own
+name and listed in ``dv/known_issues.list``.
+
+We ran ``make -j3 regress`` once (204 runs, 22 minutes on the shared
+machine), before the last change to the phase of reads only. It reported 154
+passed and 50 failed.
+
+=================================  ====  ======  ======
+Runs                               Runs  Passed  Failed
+=================================  ====  ======  ======
+stress, full                       8     0       8
+stress, mid                        16    0       16
+stress, mid, ``+AMPLE_CREDITS``    6     6       0
+stress, small                      30    4       26
+stress, small, ``+AMPLE_CREDITS``  10    10      0
+random, every build                82    82      0
+random_shared, small               24    24      0
+litmus and litmus_share            28    28      0
+=================================  ====  ======  ======
+
+Every failure is the known write-back fault of the stress tests. A write is
+committed while it waits for a data credit, so B, a snoop miss, the next
+request of its tracker or a younger write-back can leave before its
+write-back. The runs with ample credits all pass. Because the fault has one
+cause, the failing seeds were not added one by one. ``top_stress_small``,
+``_mid`` and ``_full`` carry it in ``dv/tests.list``. The runs also showed
+that the full build did not fill its trackers. The eight runs had at most
+120 to 231 of 256 read trackers and 114 to 128 of 128 write trackers open at
+once, and two mid runs reached 31 of 32 read trackers. The phase of reads
+only now lets earlier writes drain first, because writes that wait to
+allocate hold back the reads of their IDs and with them AR. This change was
+run at the small build only.
+
+The regression ran before the commit of a write was made to wait for an
+unreserved data credit. With that change, ``top_stress_small`` first fails
+after 44,558 cycles instead of within the first few hundred, with the same
+fault. A held write-back can still take the credit that a queued write-back
+counted on. ``top_stress_mid`` now passes with all trackers filled, and
+``top_stress_full`` has not been run since. The regression has not been run
+again either.
+
 Cover points to collect
 -----------------------
 

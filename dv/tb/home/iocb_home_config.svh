@@ -24,6 +24,17 @@ class home_config;
   int data_credit_delay_max = 0;
   int slow_lines[bit [41:0]];           // extra ownership and memory latency per line
 
+  // STALLS
+  // Each cycle, a channel that is not stalled starts a stall with the given
+  // chance. Credit stalls hold back the home's credit pulses to the bridge,
+  // and send stalls hold back its snoops, responses and data messages.
+  int credit_stall_percent = 0;
+  int credit_stall_min = 10;
+  int credit_stall_max = 100;
+  int send_stall_percent = 0;
+  int send_stall_min = 5;
+  int send_stall_max = 60;
+
   // CREDITS GIVEN AT LINK UP
   int rreq_credits = 16;
   int wreq_credits = 16;
@@ -38,6 +49,8 @@ class home_config;
   int reverse_flush_cycles = 200;       // a short batch is answered after this many quiet cycles
   int share_snoop_percent = 50;         // CPU reads of a bridge-owned line that snoop with SNP_SHARE
   int atomic_snoop_percent = 0;         // atomics that first invalidate the bridge as a sharer
+
+  bit track_occupancy = 0;              // keep the peak count of open write and read transactions
 
   // ERROR INJECTION
   bit [1:0] grant_error[bit [41:0]];

@@ -27,6 +27,8 @@ class home_model;
   int link_ups;
   int reverse_batches;
   int reserved_data_messages;
+  int write_txns_peak;
+  int read_txns_peak;
   int reserved_run;                     // write-backs on reserved credits since the last data credit came back
   int reserved_run_max;
   int share_releases;
@@ -46,11 +48,13 @@ class home_model;
   home_line     lines[bit [41:0]];
   home_line     marked_lines[$];
   home_line     busy_lines[$];
+  bit [41:0]    requested_lines[$];     // lines of the latest new requests, for CPU tests
   cpu_operation cpu_incoming[$];
   cpu_event     cpu_events[$];          // taken by the reference model every cycle
 
   // TRANSACTIONS
   home_txn     txns[int];
+  home_txn     stale_grants[int][$];    // granted txns reused before their write-back arrived
   home_grant   pending_acks[int][$];
   int          grant_serial;
   home_request due_list[int][$];
@@ -95,6 +99,8 @@ class home_model;
   int credit_due[4][int];
   bit pulse_driven[4];
   bit message_seen[4];
+  int credit_stall_until[4];
+  int send_stall_until[3];              // snoop, response, data
 
   // INJECTED MESSAGES
   home_inject_set inject_queue[$];
@@ -251,7 +257,21 @@ class home_model;
     advance_cpu_operations();
     release_reverse_grants();
     answer_marked_lines();
+    if (cfg.track_occupancy) count_open_txns();
     drive();
+  endfunction
+
+  // An open write transaction holds its write tracker, so a peak equal to
+  // the tracker count shows that every tracker was in use at once.
+  function void count_open_txns();
+    int writes = 0;
+    int reads = 0;
+    foreach (txns[txn]) begin
+      if (txn >= (1 << IOCB_TXN_READ_BIT)) reads++;
+      else writes++;
+    end
+    if (writes > write_txns_peak) write_txns_peak = writes;
+    if (reads > read_txns_peak) read_txns_peak = reads;
   endfunction
 
   // LINK
@@ -318,6 +338,7 @@ class home_model;
         entry.active.phase = CPU_OWNED;
     end
     txns.delete();
+    stale_grants.delete();
     inject_queue.delete();
     pending_acks.delete();
     due_list.delete();
@@ -482,14 +503,19 @@ class home_model;
     home_line entry = get_line(request.line);
     bit [63:0] mask = (request.opcode == IOCB_DAT_WB_FULL) ? '1 : request.mask;
 
-    if (request.txn[IOCB_TXN_READ_BIT] || !txns.exists(int'(request.txn))
-        || txns[int'(request.txn)].state != TXN_GRANTED) begin
+    int stale = -1;
+
+    if (stale_grants.exists(int'(request.txn)))
+      foreach (stale_grants[int'(request.txn)][index])
+        if (stale < 0 && stale_grants[int'(request.txn)][index].target.line == request.line) stale = index;
+    if (stale < 0 && (request.txn[IOCB_TXN_READ_BIT] || !txns.exists(int'(request.txn))
+                   || txns[int'(request.txn)].state != TXN_GRANTED)) begin
       error($sformatf("write-back of line %h on txn %h, which holds no grant", request.line, request.txn));
       write_bytes(request.line, request.data, mask, request.poison);
       return;
     end
 
-    record = txns[int'(request.txn)];
+    record = (stale >= 0) ? stale_grants[int'(request.txn)][stale] : txns[int'(request.txn)];
     if (!record.grant_sent)
       error($sformatf("write-back of line %h on txn %h before its grant was sent", request.line, request.txn));
     else if (now < record.grant_cycle + 2)
@@ -518,14 +544,26 @@ class home_model;
     entry.grant_sent = 0;
     if (entry.snoop_sent) entry.write_back_since_snoop = 1;
     if (entry.active != null && entry.active.phase == CPU_WAIT_WRITE_BACK) entry.active.phase = CPU_OWNED;
-    txns.delete(int'(request.txn));
+    if (stale < 0) begin
+      txns.delete(int'(request.txn));
+    end else begin
+      stale_grants[int'(request.txn)].delete(stale);
+      if (stale_grants[int'(request.txn)].size() == 0) stale_grants.delete(int'(request.txn));
+    end
     mark(entry);
   endfunction
 
+  // A granted txn that is reused is kept aside after the error, so that its
+  // late write-back still finds its line and the run goes on to show later
+  // faults.
   function bit txn_free(home_request request, string what);
-    if (!txns.exists(int'(request.txn))) return 1;
+    int key = int'(request.txn);
+    if (!txns.exists(key)) return 1;
     error($sformatf("%s on txn %h, which is still outstanding", what, request.txn));
-    return 0;
+    if (txns[key].state != TXN_GRANTED) return 0;
+    stale_grants[key].push_back(txns[key]);
+    txns.delete(key);
+    return 1;
   endfunction
 
   function void start_data_answer(home_request request);
@@ -810,6 +848,10 @@ class home_model;
       txns[int'(request.txn)] = record;
     end
     if (write_lane) write_waiting[request.home].push_back(request);
+    if (request.allow_retry) begin
+      requested_lines.push_back(request.line);
+      if (requested_lines.size() > 32) void'(requested_lines.pop_front());
+    end
 
     // SCHEDULE
     if (request.allow_retry && (chance(cfg.retry_percent) || retry_next_request.exists(request.line))) begin
@@ -1079,9 +1121,9 @@ class home_model;
     home_request request;
     home_line    entry;
 
-    if (cfg.reverse_grants <= 0) return;
-    if (reverse_batch.size() >= cfg.reverse_grants
-        || (reverse_batch.size() > 0 && now - last_write_arrival >= cfg.reverse_flush_cycles)) begin
+    if (cfg.reverse_grants <= 0 && reverse_batch.size() == 0 && reverse_release.size() == 0) return;
+    if (reverse_batch.size() > 0 && (cfg.reverse_grants <= 0 || reverse_batch.size() >= cfg.reverse_grants
+                                     || now - last_write_arrival >= cfg.reverse_flush_cycles)) begin
       while (reverse_batch.size() > 0) reverse_release.push_back(reverse_batch.pop_back());
       reverse_batches++;
     end
@@ -1307,8 +1349,11 @@ class home_model;
         owed[channel] += credit_due[channel][now];
         credit_due[channel].delete(now);
       end
+      if (now >= credit_stall_until[channel] && chance(cfg.credit_stall_percent))
+        credit_stall_until[channel] = now + home_config::pick(cfg.credit_stall_min, cfg.credit_stall_max);
       pulse_driven[channel] = up && owed[channel] > 0
-          && bridge_hand[channel] < CREDIT_MAX && !credit_held[channel];
+          && bridge_hand[channel] < CREDIT_MAX && now >= credit_stall_until[channel]
+          && !credit_held[channel];
       if (pulse_driven[channel]) owed[channel]--;
     end
     if (pulse_driven[HOME_CHANNEL_DAT]) reserved_run = 0;
@@ -1320,13 +1365,17 @@ class home_model;
     vif.m_fab_dat_credit <= pulse_driven[HOME_CHANNEL_DAT];
     vif.m_fab_rsp_credit <= pulse_driven[HOME_CHANNEL_RSP];
 
+    foreach (send_stall_until[channel])
+      if (now >= send_stall_until[channel] && chance(cfg.send_stall_percent))
+        send_stall_until[channel] = now + home_config::pick(cfg.send_stall_min, cfg.send_stall_max);
+
     if (up && inject_ready()) begin
       drive_injected();
       return;
     end
 
     // SNOOP
-    message = (up && snp_credits > 0) ? pick_message(snp_queue) : null;
+    message = (up && snp_credits > 0 && now >= send_stall_until[0]) ? pick_message(snp_queue) : null;
     vif.s_fab_snp_valid <= message != null;
     if (message != null) begin
       snp_credits--;
@@ -1343,7 +1392,7 @@ class home_model;
     end
 
     // RESPONSE
-    message = (up && rsp_in_credits > 0) ? pick_message(rsp_queue) : null;
+    message = (up && rsp_in_credits > 0 && now >= send_stall_until[1]) ? pick_message(rsp_queue) : null;
     vif.s_fab_rsp_valid <= message != null;
     if (message != null) begin
       rsp_in_credits--;
@@ -1359,7 +1408,7 @@ class home_model;
     end
 
     // DATA
-    message = (up && dat_in_credits > 0) ? pick_message(dat_queue) : null;
+    message = (up && dat_in_credits > 0 && now >= send_stall_until[2]) ? pick_message(dat_queue) : null;
     vif.s_fab_dat_valid <= message != null;
     if (message != null) begin
       dat_in_credits--;
@@ -1600,6 +1649,11 @@ class home_model;
       if (shown++ < 8)
         $display("home model: txn %h (line %h, opcode %0d) still open in state %s", txn,
                  txns[txn].request.line, txns[txn].request.opcode, txns[txn].state.name());
+    end
+    foreach (stale_grants[txn]) begin
+      ok = 0;
+      if (shown++ < 8)
+        $display("home model: reused txn %h never wrote back line %h", txn, stale_grants[txn][0].target.line);
     end
     foreach (pending_acks[txn]) begin
       ok = 0;
