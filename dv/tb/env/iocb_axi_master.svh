@@ -10,6 +10,8 @@ class iocb_axi_master;
   int b_ready_percent = 100;
   int r_ready_percent = 100;
   bit w_paused;                         // no W beat is offered while set
+  bit b_stopped;                        // bready held low regardless of the percentage
+  bit r_stopped;
 
   iocb_axi_burst aw_queue[$];
   iocb_axi_burst w_queue[$];
@@ -168,7 +170,7 @@ class iocb_axi_master;
     vif.arvalid <= ar_valid;
 
     // RESPONSE READY
-    vif.bready <= chance(b_ready_percent);
-    vif.rready <= chance(r_ready_percent);
+    vif.bready <= !b_stopped && chance(b_ready_percent);
+    vif.rready <= !r_stopped && chance(r_ready_percent);
   endfunction
 endclass

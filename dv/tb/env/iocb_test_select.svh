@@ -32,6 +32,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "periph_error_log": begin iocb_test_periph_error_log test = new(env); return test; end
     "periph_link": begin iocb_test_periph_link test = new(env); return test; end
     "periph_reset": begin iocb_test_periph_reset test = new(env); return test; end
+    "stress": begin iocb_test_stress test = new(env); return test; end
     "litmus": begin iocb_test_litmus test = new(env); return test; end
     "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
     "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
