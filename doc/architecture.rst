@@ -167,14 +167,24 @@ chain ignores barrier blocking, because a granted write is never blocked.
 ``wt_retire`` pulses in the commit cycle itself and ``wt_bdone`` one cycle
 later. A device COMPLETION waits in a register and blocks commits for one
 cycle to take the retire port. A tracker returns to the free list only after
-its GRANT_ACK has left and its error reports have drained, while ``wt_busy``
-drops at retire.
+its GRANT_ACK and its write-back have left and its error reports have
+drained, while ``wt_busy`` drops at retire. The home matches a write-back by
+its transaction ID, so that ID must not be reused earlier.
 
 The write-back path reads the ownership buffer, byte mask and grant data RAMs
 in the commit cycle and merges by the mask in the next. Device writes have no
 grant, so their bytes outside the mask are sent as zero. Held write-backs go
-to their own queue, so they never wait behind a write-back that lacks an
-unreserved credit. A normal write-back raises ``m_wb_valid`` only in a cycle
+to their own queue, so a held commit is never refused for want of normal
+queue space. Both queues drain in commit order, kept by a one-bit order FIFO.
+
+A normal commit (or device write) starts only if the unreserved data credits
+in hand exceed the write-backs already started and not yet taken by the
+port, held ones included. Each of those lowers the count in hand before the
+new one reaches the port, and a held write-back leaving first could
+otherwise spend the last credit above ``SNOOP_DEPTH`` that a queued normal
+write-back was started on. A normal write-back therefore never waits for a
+credit after its commit, and a held one waits at most for the few write-backs
+started before it. A normal write-back raises ``m_wb_valid`` only in a cycle
 where ``m_wb_ready`` is high, because the port's ready depends on
 ``m_wb_reserved`` alone. A release discards the grant's data, poison and
 error, and the line result and poison come from the grant in effect at

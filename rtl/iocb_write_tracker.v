@@ -246,6 +246,7 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] report_protocol;
   wire [WRITE_TRACKERS-1:0] report_protocol_data;
   wire [WRITE_TRACKERS-1:0] finish;
+  reg [WRITE_TRACKERS-1:0] write_back_pending_reg;  // committed, write-back not yet taken
   wire [WRITE_TRACKERS-1:0] request_grant;
   wire [WRITE_TRACKERS-1:0] ack_grant;
   wire [WRITE_TRACKERS-1:0] commit_onehot;
@@ -370,6 +371,7 @@ module iocb_write_tracker #(
           .retire_valid(retire_valid & (retire_index == TRACKER_INDEX)),
           .ack_taken(ack_load & ack_grant[tracker]),
           .ack_sending(ack_valid_reg & (ack_index_reg == TRACKER_INDEX)),
+          .write_back_pending(write_back_pending_reg[tracker]),
           .report_grant(report_grant[tracker]),
           .report_poison_in(report_poison_in[tracker]),
           .report_poison_out(report_poison_out[tracker]),
@@ -629,6 +631,22 @@ module iocb_write_tracker #(
       .m_wb_reserved(m_wb_reserved),
       .m_wb_credits(m_wb_credits)
   );
+
+  // WRITE-BACKS IN FLIGHT
+  // A committed tracker is not freed until the port takes its write-back.
+  wire write_back_sent;
+  wire [WRITE_TRACKERS-1:0] write_back_sent_onehot;
+
+  assign write_back_sent = m_wb_valid & m_wb_ready & ~m_wb_comp;
+  assign write_back_sent_onehot = {{(WRITE_TRACKERS - 1) {1'b0}}, write_back_sent} << m_wb_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_back_pending_reg <= {WRITE_TRACKERS{1'b0}};
+    end else begin
+      write_back_pending_reg <= (write_back_pending_reg & ~write_back_sent_onehot) | commit_onehot;
+    end
+  end
 
   // DEVICE COMPLETION AND RETIRE
   reg retire_valid_reg;

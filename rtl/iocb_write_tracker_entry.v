@@ -31,6 +31,7 @@ module iocb_write_tracker_entry #(
     retire_valid,
     ack_taken,
     ack_sending,
+    write_back_pending,
     report_grant,
     report_poison_in,
     report_poison_out,
@@ -118,6 +119,7 @@ module iocb_write_tracker_entry #(
   input wire retire_valid;
   input wire ack_taken;
   input wire ack_sending;  // acknowledgement waits in the output register
+  input wire write_back_pending;
   input wire report_grant;
   input wire report_poison_in;
   input wire report_poison_out;
@@ -221,6 +223,7 @@ module iocb_write_tracker_entry #(
   wire answered;
   wire waiting;
   wire reports_pending;
+  wire drain_pending;
 
   assign waits_grant = (state_reg == STATE_SENT) & ~sent_own_data_reg;
   assign waits_grant_data = (state_reg == STATE_SENT) & sent_own_data_reg;
@@ -241,6 +244,10 @@ module iocb_write_tracker_entry #(
   assign reports_pending = ack_pending_reg | ack_sending | err_grant_reg | err_poison_in_reg |
       err_poison_out_reg | err_completion_reg | err_timeout_reg | err_protocol_reg |
       err_protocol_data_reg;
+
+  // The transaction ID stays in use until the write-back has left, because
+  // the home matches a write-back by its ID.
+  assign drain_pending = reports_pending | write_back_pending;
 
   // NEXT STATE
   always @* begin
@@ -312,7 +319,7 @@ module iocb_write_tracker_entry #(
         end
       end
       STATE_DRAIN: begin
-        if (!reports_pending) begin
+        if (!drain_pending) begin
           state_next = STATE_FREE;
         end
       end
@@ -460,6 +467,6 @@ module iocb_write_tracker_entry #(
   assign err_timeout = err_timeout_reg;
   assign err_protocol = err_protocol_reg;
   assign err_protocol_data = err_protocol_data_reg;
-  assign finish = (state_reg == STATE_DRAIN) & ~reports_pending;
+  assign finish = (state_reg == STATE_DRAIN) & ~drain_pending;
 
 endmodule

@@ -50,6 +50,8 @@ module iocb_write_tracker_writeback #(
   localparam QUEUE_DEPTH = 3;
   localparam QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
   localparam [QUEUE_COUNT_WIDTH-1:0] QUEUE_LAST = QUEUE_DEPTH - 1;
+  localparam ORDER_DEPTH = 2 * QUEUE_DEPTH;
+  localparam ORDER_COUNT_WIDTH = $clog2(ORDER_DEPTH + 1);
 
   localparam ENTRY_WIDTH = IOCB_FAB_OPCODE_WIDTH + WT_INDEX_WIDTH + IOCB_HOME_WIDTH +
       LINE_ADDR_WIDTH + IOCB_LINE_BYTES + IOCB_LINE_WIDTH + 2;
@@ -184,8 +186,8 @@ module iocb_write_tracker_writeback #(
   assign read_opcode = read_full_reg ? IOCB_DAT_WB_FULL : IOCB_DAT_WB_PARTIAL;
 
   // OUTPUT QUEUES
-  // Held write-backs have their own queue, so they never wait behind a
-  // write-back that lacks an unreserved credit.
+  // Held write-backs have their own queue, so a held commit is never refused
+  // for want of normal queue space.
   wire [ENTRY_WIDTH-1:0] read_entry;
   wire normal_push;
   wire reserved_push;
@@ -243,16 +245,43 @@ module iocb_write_tracker_writeback #(
       .count(reserved_count)
   );
 
+  // START ORDER
+  // Write-backs leave in start order. A held write-back that passed an
+  // earlier normal one would spend the unreserved credit that the normal
+  // one was started on, and could also pass an older write of its stream.
+  wire order_valid;
+  wire order_reserved;
+  wire order_pop;
+  wire order_ready_unused;
+  wire [ORDER_COUNT_WIDTH-1:0] order_count_unused;
+
+  iocb_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(read_valid_reg),
+      .s_ready(order_ready_unused),
+      .s_data(read_reserved_reg),
+      .m_valid(order_valid),
+      .m_ready(order_pop),
+      .m_data(order_reserved),
+      .count(order_count_unused)
+  );
+
   // SPACE
   // A start is allowed only if its queue can take it with the line already
   // in the read stage, whatever the fabric port does this cycle. A normal
-  // start also needs an unreserved data credit that no earlier normal start
-  // has claimed, so a commit is never left waiting in the queue for credits
-  // with its B already sent.
+  // start also needs an unreserved data credit that no earlier start still
+  // on its way to the port has claimed. Earlier held write-backs count as
+  // well, because each one lowers the count in hand before this one leaves.
+  // A commit is then never left waiting for credits with its B already sent.
   wire [IOCB_CREDIT_WIDTH-1:0] normal_claimed;
 
   assign normal_claimed = {{(IOCB_CREDIT_WIDTH - QUEUE_COUNT_WIDTH) {1'b0}}, normal_count} +
-      {{(IOCB_CREDIT_WIDTH - 1) {1'b0}}, normal_push};
+      {{(IOCB_CREDIT_WIDTH - QUEUE_COUNT_WIDTH) {1'b0}}, reserved_count} +
+      {{(IOCB_CREDIT_WIDTH - 1) {1'b0}}, read_valid_reg};
   assign normal_space = ((normal_count < QUEUE_LAST) | ((normal_count == QUEUE_LAST) & ~normal_push)) &
       (normal_claimed < m_wb_credits);
   assign reserved_space = (reserved_count < QUEUE_LAST) |
@@ -260,16 +289,21 @@ module iocb_write_tracker_writeback #(
 
   // OUTPUT
   // A normal write-back is offered only in a cycle where the port can take
-  // it, so it never holds the channel while a held write-back arrives behind
   // it. The port's ready depends on m_wb_reserved only, never on valid.
   wire [ENTRY_WIDTH-1:0] out_entry;
+  wire head_reserved;
+  wire head_normal;
 
-  assign out_entry = reserved_valid ? reserved_entry : normal_entry;
-  assign reserved_pop = reserved_valid & m_wb_ready;
-  assign normal_pop = ~reserved_valid & normal_valid & m_wb_ready;
+  assign head_reserved = order_valid & order_reserved & reserved_valid;
+  assign head_normal = order_valid & ~order_reserved & normal_valid;
 
-  assign m_wb_valid = reserved_valid | (normal_valid & m_wb_ready);
-  assign m_wb_reserved = reserved_valid;
+  assign out_entry = order_reserved ? reserved_entry : normal_entry;
+  assign reserved_pop = head_reserved & m_wb_ready;
+  assign normal_pop = head_normal & m_wb_ready;
+  assign order_pop = reserved_pop | normal_pop;
+
+  assign m_wb_valid = head_reserved | (head_normal & m_wb_ready);
+  assign m_wb_reserved = order_reserved;
   assign {
     m_wb_opcode,
     m_wb_index,

@@ -6,7 +6,9 @@ module iocb_write_tracker_checker #(
     input logic wt_alloc_valid,
     input logic [$clog2(WRITE_TRACKERS)-1:0] wt_alloc_index,
     input logic wt_free_valid,
+    input logic [$clog2(WRITE_TRACKERS)-1:0] wt_free_index,
     input logic [WRITE_TRACKERS-1:0] wt_busy,
+    input logic [WRITE_TRACKERS-1:0] wt_finish,
     input logic [WRITE_TRACKERS-1:0] wt_holdable,
     input logic [WRITE_TRACKERS-1:0] wt_releasable,
     input logic snp_release_valid,
@@ -24,6 +26,7 @@ module iocb_write_tracker_checker #(
     input logic m_wb_ready,
     input logic [$clog2(WRITE_TRACKERS)-1:0] m_wb_index,
     input logic m_wb_reserved,
+    input logic m_wb_comp,
     input logic m_ack_valid,
     input logic m_ack_ready,
     input logic [$clog2(WRITE_TRACKERS)-1:0] m_ack_index,
@@ -76,6 +79,35 @@ module iocb_write_tracker_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       wt_alloc_valid |-> wt_free_valid && !wt_busy[wt_alloc_index])
   else $error("%m: allocation of tracker %0d, which is busy or not offered", wt_alloc_index);
+
+  // WRITE-BACK BEFORE REUSE
+  // The transaction ID of a committed write is not free again until the port
+  // has taken its write-back.
+  logic [WRITE_TRACKERS-1:0] write_back_unsent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_back_unsent <= '0;
+    end else begin
+      if (m_wb_valid && m_wb_ready && !m_wb_comp) write_back_unsent[m_wb_index] <= 1'b0;
+      if (wt_commit_valid) write_back_unsent[wt_commit_index] <= 1'b1;
+    end
+  end
+
+  no_free_before_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_back_unsent & wt_finish) == '0)
+  else $error("%m: tracker freed with its write-back unsent (%h)", write_back_unsent & wt_finish);
+
+  no_alloc_before_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wt_alloc_valid |-> !write_back_unsent[wt_alloc_index]) and
+      (wt_free_valid |-> !write_back_unsent[wt_free_index]))
+  else $error("%m: tracker offered or allocated with its write-back unsent");
+
+  write_back_of_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wb_valid && m_wb_ready && !m_wb_comp |-> write_back_unsent[m_wb_index])
+  else $error("%m: write-back of tracker %0d, which has none committed", m_wb_index);
 
   // HANDSHAKES
   request_held :
@@ -153,7 +185,9 @@ bind iocb_write_tracker iocb_write_tracker_checker #(
     .wt_alloc_valid(wt_alloc_valid),
     .wt_alloc_index(wt_alloc_index),
     .wt_free_valid(wt_free_valid),
+    .wt_free_index(wt_free_index),
     .wt_busy(wt_busy),
+    .wt_finish(finish),
     .wt_holdable(wt_holdable),
     .wt_releasable(wt_releasable),
     .snp_release_valid(snp_release_valid),
@@ -171,6 +205,7 @@ bind iocb_write_tracker iocb_write_tracker_checker #(
     .m_wb_ready(m_wb_ready),
     .m_wb_index(m_wb_index),
     .m_wb_reserved(m_wb_reserved),
+    .m_wb_comp(m_wb_comp),
     .m_ack_valid(m_ack_valid),
     .m_ack_ready(m_ack_ready),
     .m_ack_index(m_ack_index),
