@@ -134,6 +134,12 @@ Tests
        snoop_engine_random_stall_*
      - hold, release, miss, marks, commit in the decision cycle, parking,
        response stalls, reset with parked snoops
+   * - far atomics, bring-up
+     - top_atomic_rtl_smoke_small, _mid
+     - every opcode at every legal size, the old value on R after the B
+       handshake, the home's memory after the operation, four IDs in flight,
+       a broken form and an unmapped atomic. The test checks B and R itself
+       because the reference model does not predict atomics yet.
 
 Corner cases of the requirements
 --------------------------------
@@ -285,9 +291,9 @@ Checks
 * Read ordering point. When the R data of a line arrives, every older write
   on the read's list must have committed, unless the read is relaxed. The
   data must be at least the version of the line at the last of those
-  commits. That version counts every earlier write-back of the bridge except
-  writes accepted after the read, and every CPU write seen more than two
-  cycles earlier, because each of them marks a watched read.
+  commits. That version counts every earlier write-back of the bridge and
+  every CPU write seen more than two cycles earlier, because each of them
+  marks a watched read.
 * B after commit. B of a burst must follow the write-back of each of its
   lines, and B of a barrier the write-back of every older write. A B in the
   cycle of the last write-back is accepted.
@@ -336,15 +342,20 @@ Tests
        take a dirty line with OWN_NODATA behind a slow older write and
        release it to a CPU, whose read must see the dirty bytes (plan review
        case S5). The test fails if no such release happened.
+   * - top_order_own_commit_small, _mid
+     - A read waits behind a slow write of its stream while a younger write
+       of another ID to the read's line commits without a snoop to the
+       bridge (design review case R7, model finding P6). The read must
+       return the new data. Three or six lanes run 80 rounds each, and the
+       test fails if the younger write never committed first.
    * - top_order_held_snoops_small, _mid
      - The home gives ``SNOOP_DEPTH + 1`` data credits and returns each one
        150 to 300 cycles late. Eight granted stream heads are stolen at once,
        and all eight held write-backs must leave on reserved credits between
        two credit returns, with every snoop answered within 24 cycles (plan
-       review case S6, model finding P10). Both tests fail at present and are
-       listed in ``dv/known_issues.list``, because the bridge sends B and
-       answers the snoop before the write-back of a write that has no
-       unreserved credit.
+       review case S6, model finding P10). A write that has no unreserved
+       credit must stay granted, so that its snoop is held and its B waits
+       for the write-back.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -354,6 +365,10 @@ Readings of the specification
   commit. We accept a held snoop's response before its write-back.
 * A commit is the cycle its write-back is sent, so B of a write whose
   write-back still waits for a credit is early.
+* A read and a younger write to one line are listed as free, but the bridge's
+  own commit marks every watched read of the line. We therefore require a
+  read to see a younger write that committed before the read's ordering
+  point.
 
 Stress and regression
 ---------------------

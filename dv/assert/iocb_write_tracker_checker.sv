@@ -27,6 +27,7 @@ module iocb_write_tracker_checker #(
     input logic [$clog2(WRITE_TRACKERS)-1:0] m_wb_index,
     input logic m_wb_reserved,
     input logic m_wb_comp,
+    input logic m_wb_write_back,
     input logic m_ack_valid,
     input logic m_ack_ready,
     input logic [$clog2(WRITE_TRACKERS)-1:0] m_ack_index,
@@ -89,7 +90,7 @@ module iocb_write_tracker_checker #(
     if (!rst_n) begin
       write_back_unsent <= '0;
     end else begin
-      if (m_wb_valid && m_wb_ready && !m_wb_comp) write_back_unsent[m_wb_index] <= 1'b0;
+      if (m_wb_valid && m_wb_ready && m_wb_write_back) write_back_unsent[m_wb_index] <= 1'b0;
       if (wt_commit_valid) write_back_unsent[wt_commit_index] <= 1'b1;
     end
   end
@@ -106,7 +107,7 @@ module iocb_write_tracker_checker #(
 
   write_back_of_committed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wb_valid && m_wb_ready && !m_wb_comp |-> write_back_unsent[m_wb_index])
+      m_wb_valid && m_wb_ready && m_wb_write_back |-> write_back_unsent[m_wb_index])
   else $error("%m: write-back of tracker %0d, which has none committed", m_wb_index);
 
   // HANDSHAKES
@@ -206,6 +207,7 @@ bind iocb_write_tracker iocb_write_tracker_checker #(
     .m_wb_index(m_wb_index),
     .m_wb_reserved(m_wb_reserved),
     .m_wb_comp(m_wb_comp),
+    .m_wb_write_back(!m_wb_comp && m_wb_atomic == '0),
     .m_ack_valid(m_ack_valid),
     .m_ack_ready(m_ack_ready),
     .m_ack_index(m_ack_index),

@@ -410,17 +410,22 @@ class iocb_ref_model;
       foreach (uncommitted[n]) begin
         iocb_write_record older = uncommitted[n];
         if (older.order >= record.order) break;
-        if (older.id == record.id && (!record.ido || older.tag == record.tag))
+        if (on_list(older, record.id, record.ido, record.tag))
           return $sformatf("write of id %0h tag %0h to line %h committed before an older write of its stream to line %h",
                            record.id, record.tag, line, older.line);
       end
     end
-    foreach (barriers[n]) begin
-      if (barriers[n] < record.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
-        return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
-                         line, uncommitted[0].line);
-    end
+    if (behind_open_barrier(record.order))
+      return $sformatf("write to line %h committed past a barrier with line %h still uncommitted ahead of it",
+                       line, uncommitted[0].line);
     return "";
+  endfunction
+
+  // A barrier accepted before the given order still waits for an older write.
+  function bit behind_open_barrier(longint order);
+    foreach (barriers[n])
+      if (barriers[n] < order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n]) return 1;
+    return 0;
   endfunction
 
   // ORDERING POINTS
@@ -452,16 +457,15 @@ class iocb_ref_model;
   endfunction
 
   // Lowest version of a line that a read may return once its ordering point
-  // has passed. Every change to the line before that point would have marked
-  // a watched read, so it must be seen, except a write accepted after the
-  // read. CPU writes are seen a cycle late here and get two cycles of slack.
-  function int ordered_version(bit [41:0] line, iocb_axi_burst burst, int point);
+  // has passed. Every change to the line before that point marks a watched
+  // read, a commit of the bridge's own younger write included, so it must be
+  // seen. CPU writes are seen a cycle late here and get two cycles of slack.
+  function int ordered_version(bit [41:0] line, int point);
     int lowest = 0;
     if (!history.exists(line)) return 0;
     foreach (history[line][k]) begin
       iocb_write_record record = history[line][k];
-      if (record.cpu ? record.commit_cycle < point - 2
-                     : record.committed && record.commit_cycle < point && record.order < burst.accept_order)
+      if (record.cpu ? record.commit_cycle < point - 2 : record.committed && record.commit_cycle < point)
         lowest = k + 1;
     end
     return lowest;
@@ -499,11 +503,7 @@ class iocb_ref_model;
         break;
       end
     end
-    if (owner == null) return "";
-    foreach (barriers[n]) begin
-      if (barriers[n] < owner.order && uncommitted.size() > 0 && uncommitted[0].order < barriers[n])
-        return "";
-    end
+    if (owner == null || behind_open_barrier(owner.order)) return "";
     if (!owner.relaxed) begin
       foreach (id_writes[owner.id][n]) begin
         iocb_write_record older = id_writes[owner.id][n];

@@ -37,6 +37,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "litmus_share": begin iocb_test_litmus_share test = new(env); return test; end
     "order_cpu_writers": begin iocb_test_order_cpu_writers test = new(env); return test; end
     "order_held_snoops": begin iocb_test_order_held_snoops test = new(env); return test; end
+    "order_own_commit": begin iocb_test_order_own_commit test = new(env); return test; end
     "read_replay": begin iocb_test_read_replay test = new(env); return test; end
     "read_resend": begin iocb_test_read_resend test = new(env); return test; end
     "read_timeout": begin iocb_test_read_timeout test = new(env); return test; end
@@ -52,6 +53,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "case_s5": begin iocb_test_case_s5 test = new(env); return test; end
     "case_s6": begin iocb_test_case_held_snoops test = new(env, 9); return test; end
     "error_registers": begin iocb_test_error_registers test = new(env); return test; end
+    "atomic_rtl_smoke": begin iocb_test_atomic_rtl_smoke test = new(env); return test; end
     default: return null;
   endcase
 endfunction
