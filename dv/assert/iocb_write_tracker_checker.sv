@@ -44,7 +44,8 @@ module iocb_write_tracker_checker #(
     input logic [WRITE_TRACKERS-1:0] event_timeout,
     input logic [WRITE_TRACKERS-1:0] event_protocol,
     input logic [WRITE_TRACKERS-1:0] event_protocol_data,
-    input logic [10*$clog2(2*WRITE_TRACKERS+1)-1:0] err_counts
+    input logic [10*$clog2(2*WRITE_TRACKERS+1)-1:0] err_counts,
+    input logic [WRITE_TRACKERS-1:0] err_pending
 );
 
   // SNOOP VIEW
@@ -98,6 +99,12 @@ module iocb_write_tracker_checker #(
   no_free_before_write_back :
   assert property (@(posedge clk) disable iff (!rst_n) (write_back_unsent & wt_finish) == '0)
   else $error("%m: tracker freed with its write-back unsent (%h)", write_back_unsent & wt_finish);
+
+  // Error reports name the tracker's line, ID and tag, so a tracker is not
+  // freed while one of them still waits for the error unit.
+  no_free_with_report :
+  assert property (@(posedge clk) disable iff (!rst_n) (err_pending & wt_finish) == '0)
+  else $error("%m: tracker freed with an error report pending (%h)", err_pending & wt_finish);
 
   no_alloc_before_write_back :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -224,5 +231,7 @@ bind iocb_write_tracker iocb_write_tracker_checker #(
     .event_timeout(event_timeout),
     .event_protocol(event_protocol),
     .event_protocol_data(event_protocol_data),
-    .err_counts(err_counts)
+    .err_counts(err_counts),
+    .err_pending(err_grant | err_poison_in | err_poison_out | err_completion | err_timeout | err_protocol |
+                 err_protocol_data)
 );
