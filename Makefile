@@ -17,7 +17,7 @@ FULL_PARAMETERS = $(shell grep -- '^-G' rtl/iocb_full.f)
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique --quiet
 TEST_TIMEOUT ?= 900
 
-.PHONY: all lint elab test model mutants clean FORCE
+.PHONY: all lint elab test model mutants synth clean FORCE
 
 all: lint test elab mutants
 
@@ -104,6 +104,29 @@ $(BUILD_DIR)/sim/%/sim: FORCE
 
 test: $(addprefix test-,$(TEST_NAMES))
 	@scripts/test_summary.sh $(TEST_NAMES)
+
+# SYNTHESIS
+# Not part of CI. The stock OpenROAD flow is run in build/synth/<build>, and
+# syn/report.sh times its netlist with OpenSTA at the slow corner.
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_BUILDS := mid full
+SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_BUILDS))
+
+.PHONY: $(SYNTH_TARGETS)
+
+synth: $(SYNTH_TARGETS)
+
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_BUILD=$* REPO_DIR=$(CURDIR) \
+	WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/$* FLOW_HOME=$(FLOW_HOME)
+
+$(SYNTH_TARGETS): synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@echo "synthesis of the $* build"
+	@TMPDIR=/tmp $(SYNTH_FLOW) NUM_CORES=$$(nproc) synth > $(BUILD_DIR)/synth/$*/flow.log 2>&1 \
+		|| { tail -30 $(BUILD_DIR)/synth/$*/flow.log; exit 1; }
+	@LIB_FILES="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		syn/report.sh $* $(BUILD_DIR)/synth/$*
 
 # PLANTED FAULTS
 # Each row of dv/mutants.tsv is applied to its own copy of the tree.

@@ -1,0 +1,32 @@
+# SYNTH_BUILD and REPO_DIR are set by the synth target of the top Makefile.
+export PLATFORM = asap7
+export DESIGN_NAME = iocb_top
+export DESIGN_NICKNAME = iocb_$(SYNTH_BUILD)
+
+# SOURCES
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^+' $(REPO_DIR)/rtl/iocb_asap7.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\(.*\)/\1 \2/p' $(REPO_DIR)/rtl/iocb_$(SYNTH_BUILD).f)
+export SDC_FILE = $(REPO_DIR)/syn/iocb_top.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# REGISTER-FILE MACROS
+REGFILES = fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(REGFILES),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(REGFILES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55

@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+set -euo pipefail
+: "${LIB_FILES:?LIB_FILES must name the slow-corner Liberty files}"
+build=$1
+work=$(realpath "$2")
+results=$work/results/asap7/iocb_$build/base
+report=$work/report.txt
+
+stat=$(ls "$work"/reports/asap7/iocb_$build/base/synth_stat.txt)
+{
+  echo "== CELLS AND AREA"
+  grep -E '^ +[0-9]+ +[0-9.E+]+ +cells$|Chip area' "$stat"
+  echo "== MACROS"
+  grep -E 'fakeregfile' "$stat"
+} > "$report"
+
+NETLIST=$results/1_2_yosys.v SDC_FILE=$(dirname "$0")/iocb_top.sdc \
+  sta -no_init -exit "$(dirname "$0")"/report.tcl >> "$report" 2>&1
+
+for section in "CELLS AND AREA" MACROS "SETUP CHECKS" "WORST SLACK" "WORST PATH OF EACH UNIT" \
+  "TWENTY WORST PATHS" "WORST PATH"; do
+  grep -A1 "^== $section\$" "$report" | tail -1 | grep -qv '^==' \
+    || { echo "report section missing or empty: $section"; exit 1; }
+done
+! grep -E '^(Error|ERROR)' "$report"
+grep -E 'cells$|Chip area|fakeregfile|^worst slack' "$report"
