@@ -326,8 +326,69 @@ watch are these:
 * the R start pick over 256 trackers and the R beat address step,
 * the snoop credit compare in the fabric port.
 
-Only the fabric port has been synthesized and timed so far (see its section
-above). The full design has not been through ``make synth``.
+``make synth`` runs the synthesis step of the stock OpenROAD flow for ASAP7
+on the mid and full builds (``syn/config.mk``) and times the netlist with
+OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every data port has a
+600 ps maximum and a 50 ps minimum external delay. The reset input is not
+timed before placement, because its net is not buffered until then. No wires
+or clock skew are modelled at this step, so the slacks below are optimistic.
+The report of a build is ``build/synth/<build>/report.txt``.
+
+The mid build meets the clock with margin.
+
+.. list-table:: Mid build, ``make synth-mid``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 251,538
+   * - Area
+     - 38,048 um\ :sup:`2`
+   * - Macros
+     - 16 (``fakeregfile_64x64``)
+   * - Worst slack
+     - +620.9 ps, ``s_axi_awvalid`` into the AR splitter of the front end
+
+.. list-table:: Worst slack of each unit, mid build
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Unit
+     - Slack (ps)
+   * - ``u_axi_front``
+     - +620.9
+   * - ``u_apb_regs``
+     - +710.7
+   * - ``u_fabric_port``
+     - +860.9
+   * - ``u_write_tracker``
+     - +926.7
+   * - ``u_read_tracker``
+     - +935.8
+   * - ``u_order_table``
+     - +938.5
+   * - ``u_resp_rob``
+     - +1013.7
+   * - ``u_maint_atomic``
+     - +1047.2
+   * - ``u_snoop_engine``
+     - +1103.1
+   * - ``u_error_unit``
+     - +1184.0
+   * - output ports
+     - +1458.3
+
+The register paths with the least slack in the mid build start at the device
+turn (``dev_go_index``) and pass through commit selection. They end in the
+write-back read stage (+926.7 ps) and, over the retire port, in the chain
+registers of the ordering table (+938.5 ps).
+
+The full build has not finished ``make synth-full``. Its ABC mapping step ran
+for more than an hour on a loaded machine and was stopped, so there is no
+full-size figure yet. Because the mid build alone has over 250,000 cells,
+``make pnr`` must take the block unit by unit or at reduced sizes.
 
 Unit interfaces
 ---------------

@@ -308,4 +308,5 @@ Not covered yet
 * The mutant table holds 16 of its 30 rows, drawn for the ordering table, the
   write tracker, the snoop engine and the common blocks. M04 and M12 are
   proved equivalent and M07 is waived.
-* Coverage collection, the formal proofs and ``make synth`` are not set up.
+* Coverage collection and the formal proofs are not set up. ``make synth``
+  has timed the mid build only.
