@@ -22,5 +22,7 @@ for section in "CELLS AND AREA" MACROS "SETUP CHECKS" "WORST SLACK" "WORST PATH 
   grep -A1 "^== $section\$" "$report" | tail -1 | grep -qv '^==' \
     || { echo "report section missing or empty: $section"; exit 1; }
 done
-! grep -E '^(Error|ERROR)' "$report"
+if grep -E '^(Error|ERROR)' "$report"; then
+  exit 1
+fi
 grep -E 'cells$|Chip area|fakeregfile|^worst slack' "$report"
