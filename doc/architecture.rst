@@ -138,9 +138,17 @@ link stage, so ``bar_alloc`` and ``wt_alloc`` never pulse together. A device
 write is held while an older device read has not had its ``rt_alloc``, so the
 maintenance unit sees device allocations in acceptance order.
 
-Stamps carry an age bit, and the compare is exact unless about 1,024 bursts
-pass with no line operation (local errors only). Then a read may wait for a
-younger write.
+Stamps count AR bursts only. An AR carries its own number, and an AW carries
+the number of the last AR accepted before it, so a write is older than a read
+exactly when its stamp is lower. The front end reports the read frontier, the
+stamp of the oldest AR that has not handed over all of its lines (or of the
+next AR when none is pending). The frontier moves by at most one per cycle.
+Every write stamp in the ordering table carries an age bit that is set once
+the frontier has passed the stamp, and from then on the write is older than
+every read still to come. AW stamps waiting in the front end are raised to one
+below the frontier instead. So every stamp that is compared lies within a few
+ARs of the frontier, and the modulo compare is exact however many bursts pass
+while a write waits, including bursts that complete locally.
 
 Commit
 ~~~~~~
@@ -229,10 +237,17 @@ write keeps the set of barriers that were incomplete at its allocation.
 set leaves ``wt_busy``, at most one per cycle, lowest entry first.
 
 The error unit has two stages. Status, log and counts change two cycles after
-an event, and ``irq`` follows INT_STATUS by one cycle. It counts every event,
-up to 4 of one type in one cycle. The front end reports at most one error per
-cycle, AW first, so an AR error waits one cycle. A second error of one type on
-one write tracker before the first report drains is counted once. The timeout
+an event, and ``irq`` follows INT_STATUS by one cycle. The front end reports
+at most one error per cycle, AW first, so an AR error waits one cycle. The
+trackers report one error per cycle each, from flags that hold a tracker until
+its report has gone, and these reports feed the log and INT_STATUS. The
+counters take the write tracker's errors from their own path instead, because
+a flag that is still pending absorbs a second error of its type. Each error
+event of the write trackers is counted per type in a population count over
+two pipeline stages (groups of 16 trackers, then the groups), so the counts
+arrive in step with the reports. The fabric port counts its protocol errors of
+a cycle (up to 8) in the same way. Read tracker errors are reported once per
+line and are counted from their reports. The timeout
 tick prescaler runs freely from reset, and its period compare is registered
 one cycle ahead of the 256-cycle wrap.
 
@@ -425,9 +440,11 @@ is a barrier), and ``wline_index`` gives the allocated write tracker in the
 transfer cycle. The front end then routes the line's W beats to that row.
 ``rline_ready`` equals ``rt_free_valid``.
 
-Acceptance stamps count accepted bursts on AW and AR together. An AW and an AR
-accepted in the same cycle take the AW first. The ordering table links a read
-line only behind writes whose stamp is older than the read's.
+Acceptance stamps count accepted AR bursts, and an AW takes the stamp of the
+last AR before it, so an AW and an AR accepted in the same cycle take the AW
+first. The ordering table links a read line only behind writes whose stamp is
+lower than the read's, and ``read_frontier`` tells it which stamps no read
+still to come can be older than.
 
 Ownership buffer fill
 ~~~~~~~~~~~~~~~~~~~~~
