@@ -358,13 +358,13 @@ The mid build meets the clock with margin.
    * - Figure
      - Value
    * - Cells
-     - 251,538
+     - 256,495
    * - Area
-     - 38,048 um\ :sup:`2`
+     - 38,563 um\ :sup:`2`
    * - Macros
      - 16 (``fakeregfile_64x64``)
    * - Worst slack
-     - +620.9 ps, ``s_axi_awvalid`` into the AR splitter of the front end
+     - +567.8 ps, ``s_axi_awaddr`` into the AW splitter of the front end
 
 .. list-table:: Worst slack of each unit, mid build
    :header-rows: 1
@@ -373,32 +373,30 @@ The mid build meets the clock with margin.
    * - Unit
      - Slack (ps)
    * - ``u_axi_front``
-     - +620.9
+     - +567.8
    * - ``u_apb_regs``
-     - +710.7
+     - +645.9
    * - ``u_fabric_port``
-     - +860.9
-   * - ``u_write_tracker``
-     - +926.7
-   * - ``u_read_tracker``
-     - +935.8
+     - +684.6
    * - ``u_order_table``
-     - +938.5
+     - +762.1
+   * - ``u_write_tracker``
+     - +764.8
+   * - ``u_read_tracker``
+     - +799.5
    * - ``u_resp_rob``
-     - +1013.7
+     - +894.6
    * - ``u_maint_atomic``
-     - +1047.2
+     - +929.5
    * - ``u_snoop_engine``
-     - +1103.1
+     - +1006.4
    * - ``u_error_unit``
-     - +1184.0
+     - +1108.9
    * - output ports
-     - +1458.3
+     - +1421.3
 
-The register paths with the least slack in the mid build start at the device
-turn (``dev_go_index``) and pass through commit selection. They end in the
-write-back read stage (+926.7 ps) and, over the retire port, in the chain
-registers of the ordering table (+938.5 ps).
+The worst path into the ordering table starts at the device turn
+(``dev_go_index``) and passes through commit selection and the retire port.
 
 The full build has not finished ``make synth-full``. Its ABC mapping step ran
 for more than an hour on a loaded machine and was stopped, so there is no
