@@ -13,6 +13,9 @@ export SDC_FILE = $(REPO_DIR)/syn/iocb_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+# The speed script's ABC mapping of the full build ran for more than an hour
+# without finishing, so both builds are mapped with the area script.
+export ABC_AREA = 1
 
 # CORNERS
 export CORNER = WC
