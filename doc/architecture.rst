@@ -399,8 +399,67 @@ watch are these:
 * the R start pick over 256 trackers and the R beat address step,
 * the snoop credit compare in the fabric port.
 
-Only the fabric port has been synthesized and timed so far (see its section
-above). The full design has not been through ``make synth``.
+``make synth`` runs the synthesis step of the stock OpenROAD flow for ASAP7
+on the mid and full builds (``syn/config.mk``) and times the netlist with
+OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every data port has a
+600 ps maximum and a 50 ps minimum external delay. The reset input is not
+timed before placement, because its net is not buffered until then. No wires
+or clock skew are modelled at this step, so the slacks below are optimistic.
+The report of a build is ``build/synth/<build>/report.txt``.
+
+The mid build meets the clock with margin.
+
+.. list-table:: Mid build, ``make synth-mid``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 256,495
+   * - Area
+     - 38,563 um\ :sup:`2`
+   * - Macros
+     - 16 (``fakeregfile_64x64``)
+   * - Worst slack
+     - +567.8 ps, ``s_axi_awaddr`` into the AW splitter of the front end
+
+.. list-table:: Worst slack of each unit, mid build
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Unit
+     - Slack (ps)
+   * - ``u_axi_front``
+     - +567.8
+   * - ``u_apb_regs``
+     - +645.9
+   * - ``u_fabric_port``
+     - +684.6
+   * - ``u_order_table``
+     - +762.1
+   * - ``u_write_tracker``
+     - +764.8
+   * - ``u_read_tracker``
+     - +799.5
+   * - ``u_resp_rob``
+     - +894.6
+   * - ``u_maint_atomic``
+     - +929.5
+   * - ``u_snoop_engine``
+     - +1006.4
+   * - ``u_error_unit``
+     - +1108.9
+   * - output ports
+     - +1421.3
+
+The worst path into the ordering table starts at the device turn
+(``dev_go_index``) and passes through commit selection and the retire port.
+
+The full build has not finished ``make synth-full``. Its ABC mapping step ran
+for more than an hour on a loaded machine and was stopped, so there is no
+full-size figure yet. Because the mid build alone has over 250,000 cells,
+``make pnr`` must take the block unit by unit or at reduced sizes.
 
 Unit interfaces
 ---------------

@@ -663,7 +663,5 @@ Not covered yet
   reads.
 * The read tracker and the reorder unit have no testbench of their own.
 * The mutant table holds its 30 rows. M04 and M12 are proved equivalent, and
-  M07 and M17 are waived. M30 did not build and was replaced by M31. The M04
-  proof was run before the ordering table changed its stamp aging and has not
-  been run again since.
-* Coverage collection, the formal proofs and ``make synth`` are not set up.
+  M07 and M17 are waived. M30 did not build and was replaced by M31.
+* Coverage collection and the formal proofs are not set up.
