@@ -407,7 +407,11 @@ timed before placement, because its net is not buffered until then. No wires
 or clock skew are modelled at this step, so the slacks below are optimistic.
 The report of a build is ``build/synth/<build>/report.txt``.
 
-The mid build meets the clock with margin.
+Both builds are mapped with the ABC area script, because the speed script's
+mapping of the full build ran for more than an hour without finishing. The
+figures below were taken on the RTL before far atomics and before the
+write-back credit changes, and they have not been taken again since. The mid
+build met the clock with margin.
 
 .. list-table:: Mid build, ``make synth-mid``
    :header-rows: 1
@@ -416,13 +420,13 @@ The mid build meets the clock with margin.
    * - Figure
      - Value
    * - Cells
-     - 256,495
+     - 266,528
    * - Area
-     - 38,563 um\ :sup:`2`
+     - 39,341 um\ :sup:`2`
    * - Macros
      - 16 (``fakeregfile_64x64``)
    * - Worst slack
-     - +567.8 ps, ``s_axi_awaddr`` into the AW splitter of the front end
+     - +644.3 ps, ``s_axi_araddr`` into the AR splitter of the front end
 
 .. list-table:: Worst slack of each unit, mid build
    :header-rows: 1
@@ -431,35 +435,33 @@ The mid build meets the clock with margin.
    * - Unit
      - Slack (ps)
    * - ``u_axi_front``
-     - +567.8
-   * - ``u_apb_regs``
-     - +645.9
-   * - ``u_fabric_port``
-     - +684.6
-   * - ``u_order_table``
-     - +762.1
+     - +644.3
    * - ``u_write_tracker``
-     - +764.8
+     - +695.3
+   * - ``u_apb_regs``
+     - +791.4
+   * - ``u_fabric_port``
+     - +802.9
+   * - ``u_order_table``
+     - +806.3
    * - ``u_read_tracker``
-     - +799.5
-   * - ``u_resp_rob``
-     - +894.6
+     - +838.8
    * - ``u_maint_atomic``
-     - +929.5
+     - +844.5
+   * - ``u_resp_rob``
+     - +991.8
    * - ``u_snoop_engine``
-     - +1006.4
+     - +1047.2
    * - ``u_error_unit``
-     - +1108.9
+     - +1067.2
    * - output ports
-     - +1421.3
+     - +1461.4
 
-The worst path into the ordering table starts at the device turn
-(``dev_go_index``) and passes through commit selection and the retire port.
-
-The full build has not finished ``make synth-full``. Its ABC mapping step ran
-for more than an hour on a loaded machine and was stopped, so there is no
-full-size figure yet. Because the mid build alone has over 250,000 cells,
-``make pnr`` must take the block unit by unit or at reduced sizes.
+The full build has no figure yet. Its synthesis with the speed script was
+stopped after more than an hour in ABC mapping, and the run with the area
+script had not finished when these notes were written. Because the mid build
+alone has over 250,000 cells, ``make pnr`` must take the block unit by unit
+or at reduced sizes.
 
 Unit interfaces
 ---------------
