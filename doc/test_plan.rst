@@ -139,7 +139,8 @@ Tests
      - every opcode at every legal size, the old value on R after the B
        handshake, the home's memory after the operation, four IDs in flight,
        a broken form and an unmapped atomic. The test checks B and R itself
-       because the reference model does not predict atomics yet.
+       and runs without the scoreboard, so only the reference model's checks
+       on the fabric messages cover it.
 
 Far atomics
 -----------

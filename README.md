@@ -45,20 +45,28 @@ tiling. The top module is `iocb_top`. Software sees the block through
 - Coherent, non-coherent and no-snoop writes through ownership requests for
   every waiting write in parallel, grants with and without data, the grant
   acknowledgement, merge of returned data by byte mask, in-order commit with
-  the continuation path, and write-back at one line per cycle.
+  the continuation path, and write-back at one line per cycle. A normal write
+  commits only with an unreserved data credit for its write-back, and its
+  tracker is freed only after the write-back has left.
 - Snoops with hold, release and miss, parked held snoops, reserved data and
   response credits, and replay marks on watched reads.
-- Speculative snapshot reads ahead of older writes, per-ID R order, R beats
-  for INCR and WRAP bursts of every size and alignment. Watch and replay are
-  built, and their directed tests are listed below as not written yet.
+- Speculative snapshot reads ahead of older writes, watch and replay (on a
+  snoop-invalidate and on the bridge's own commit to the line), per-ID R
+  order, R beats for INCR and WRAP bursts of every size and alignment.
+- Far atomics (add, swap, compare-and-swap) sent at their ordering point as
+  ATOMIC data messages, with B and the old value on R in the order of their
+  ID.
 - Ordering by ID and by ID and tag, relaxed ordering, same-line chaining,
-  acceptance order across AW and AR, barriers, and strict device order in
-  the ordering table.
+  acceptance order across AW and AR, barriers, and strict device order.
+- CLEAN and INVALIDATE, device and non-coherent regions, the default type.
 - Retry and credit grant on both request lanes, several homes through the
   home table, link activation and credits.
 - Local errors (unmapped, FIXED, bad WRAP length, 4 KB crossing, unsupported
-  opcode), fabric error codes, poison in both directions and write timeouts.
-- Reset in mid-traffic and a request in the first cycle after reset.
+  opcode, broken atomic form), fabric error codes, poison in both directions,
+  write and read timeouts, the error log and counters (every error counted)
+  and the interrupt.
+- Reset in mid-traffic and AW, AR and APB accesses in the first cycle after
+  reset.
 
 ## Build and test
 
@@ -66,7 +74,7 @@ The tools are Verilator 5, slang, Yosys with `read_slang`, Python 3, and
 rumur for the protocol models. The test command is
 
 ```
-make -j$(nproc) lint test elab mutants
+make -j$(nproc) mutants test lint elab
 ```
 
 `lint` runs Verilator `-Wall` and slang on each build (waivers with their
@@ -77,17 +85,27 @@ reasons are in `rtl/iocb_waivers.vlt`). `test` runs every test in
 undriven or multiply driven net. `mutants` applies each planted fault of
 `dv/mutants.tsv` (deliberate test bugs) to its own copy of the tree and fails
 unless the test named in its row catches it, or the row is proved equivalent
-or waived with a reason. `.ci/run` installs what is missing and runs
-`make lint test elab mutants` with one job per core.
+or waived with a reason. `.ci/run` installs what is missing and runs these
+four targets with one job per core.
 
-`make model` checks the two Murphi protocol models and runs outside CI (about
-four minutes, see `doc/protocol_models.rst`).
+Three targets run outside CI:
+
+- `make model` checks the two Murphi protocol models (about four minutes, see
+  `doc/protocol_models.rst`).
+- `make regress` runs the seed list `dv/regress.list` (204 runs of the random,
+  stress and litmus tests at every build) and ends with `N passed, N failed`.
+- `make synth` runs the synthesis step of the stock OpenROAD flow for ASAP7
+  on the mid and full builds and times the netlists with OpenSTA at the slow
+  corner (`syn/`, report in `build/synth/<build>/report.txt`). The mid build
+  alone has over 250,000 cells, so `make pnr`, when it is added, will take
+  the block unit by unit or at reduced sizes.
 
 ## Documents
 
 - `doc/interface.rst`: the specification of everything seen at the ports and
   registers.
-- `doc/architecture.rst`: the microarchitecture as built.
+- `doc/architecture.rst`: the microarchitecture as built, with the synthesis
+  figures.
 - `doc/protocol_models.rst`: the protocol models and what they found.
 - `doc/design_review.rst`: review findings, their fixes and the tests that
   cover them.
@@ -95,55 +113,77 @@ four minutes, see `doc/protocol_models.rst`).
 
 ## Measured results
 
-Each figure is printed by the named test as a `MEASURED` line and checked
-against its target. Run a single test with `make test-<name>`.
+Each bus and latency figure is printed by the named test as a `MEASURED` line
+and checked against its target. Run a single test with `make test-<name>`.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | 99.9% | `make test-top_write_bandwidth_full` |
-| The same, mid build (16 write trackers, 45 cycles) | at least 90% | 100.0% | `make test-top_write_bandwidth_mid` |
-| Reads, full build (256 read trackers, fixed 180-cycle memory latency, 8 IDs) | at least 90% of the R bus | 100.0% | `make test-top_read_bandwidth_full` |
-| Reads, mid build (32 read trackers, 90 cycles) | at least 90% | 100.0% | `make test-top_read_bandwidth_mid` |
-| Idle latency from AR accept to `m_fab_rreq_valid`, full build | at most 4 cycles | 4 cycles | `make test-top_read_latency_full` |
-| The same, mid build | at most 4 cycles | 4 cycles | `make test-top_read_latency_mid` |
-| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | 99.9% | `make test-top_no_snoop_rate_full` |
-| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | 99.9% | `make test-top_unaligned_rate_full` |
-| Snoop answer, every snoop of every top-level test | at most 24 cycles | 4 cycles worst | `make test` (the home model checks each snoop) |
+| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | @WBF@ | `make test-top_write_bandwidth_full` |
+| The same, mid build (16 write trackers, 45 cycles) | at least 90% | @WBM@ | `make test-top_write_bandwidth_mid` |
+| Reads, full build (256 read trackers, fixed 180-cycle memory latency, 8 IDs) | at least 90% of the R bus | @RBF@ | `make test-top_read_bandwidth_full` |
+| Reads, mid build (32 read trackers, 90 cycles) | at least 90% | @RBM@ | `make test-top_read_bandwidth_mid` |
+| Idle latency from AR accept to `m_fab_rreq_valid`, full build | at most 4 cycles | @LF@ | `make test-top_read_latency_full` |
+| The same, mid build | at most 4 cycles | @LM@ | `make test-top_read_latency_mid` |
+| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | @NS@ | `make test-top_no_snoop_rate_full` |
+| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | @UA@ | `make test-top_unaligned_rate_full` |
+| Snoop answer, every snoop of every top-level test | at most 24 cycles | checked on every snoop | `make test` (the home model checks each snoop) |
 
 The bus figures count W or R handshakes per cycle from the first to the last
-handshake of the test. No synthesis or layout has been run on the whole block,
-so nothing is claimed about timing at 450 MHz.
+handshake of the test.
+
+| Synthesis, ASAP7 slow corner, 2.222 ns clock | Cells | Area | Worst setup slack | Measured by |
+|---|---|---|---|---|
+| mid build | 266,528 | 39,341 um2 | +644.3 ps | `make synth-mid` |
+| full build | not finished | | | `make synth-full` |
+
+The synthesis figures are from before placement, with ideal wires and
+clocks, on the RTL before far atomics and the write-back credit changes.
+No layout has been run.
+
+The last full `make regress` ran before the write-back credit fix: @REG@.
 
 ## Known issues
 
-Each line is a missing feature, a gap in the tests or a weakness found by
-reading. None of them makes a test of `make test` fail.
+Each line is a missing feature, a gap in the tests, a weakness found by
+reading, or a point the specification leaves open. Only the tests in
+`dv/known_issues.list` fail, and they do not fail `make test`.
 
-- Far atomics are not built. The front end completes AW requests with an
-  atomic opcode locally with SLVERR and returns no R beat, where the
-  specification sends a far atomic and returns the old value on R. The rule
-  that atomics take read trackers only between AR bursts is therefore not
-  built yet either.
-- CLEAN and INVALIDATE are built in the read tracker, but no top-level test
-  covers them. Device regions, link drop, timeouts and the error registers
-  with the interrupt have no top-level test yet.
-- Several protocol errors in one cycle are logged as one event, and a second
-  error of one type on one write tracker before the first has been reported
-  is counted once. The specification counts every error.
-- The acceptance stamp compare is exact unless about 1,024 bursts pass with
-  no line operation (local errors only) while a read waits. The read may then
-  wait for a younger write, and a store-and-forward master that sends W only
-  after its read completes could hang.
-- Tests not written yet: the protocol-model counterexamples P1, P6, P10 and
-  P12 at the top level, the 64-line burst of R1, the read timeout of R4, the
-  mark by the bridge's own commit of R7, the read replay cases (snoop-invalidate
-  with data in flight and after it arrived, snoop-share without replay, a
-  relaxed read that is never watched), and review cases S3, S5 and S6 at the
-  top level.
-- The planted-fault table holds 16 of its 30 rows. Only the ordering table,
-  write tracker, snoop engine and common blocks have tests of their own, so
-  the other units' shares are not drawn yet. Row M07 is waived with its reason
-  in the table.
-- Coverage, formal proofs, synthesis and layout have not been run. The only
-  timing figure is an estimate for the fabric port alone (1.61 ns against
-  2.22 ns at the ASAP7 slow corner, Yosys and OpenSTA without wires).
+- `top_stress_full` fails its own occupancy goal. The stress stimulus reached
+  at most 121 of 128 write trackers and 145 of 256 read trackers at once at
+  the full build.
+- `make synth-full` has not finished. With the speed script its ABC mapping
+  ran for more than an hour, and the run with the area script had not ended
+  when this was written. No full-build cell count or slack exists, and the
+  mid figures predate far atomics. Place and route (`make pnr`), the
+  gate-level test and the check from X are not built.
+- Coverage collection and the SymbiYosys proofs of ordering and exclusive
+  ownership are not set up, so CI runs only lint, test, elab and mutants.
+- An atomic counts as committed at its timeout, so a home that answers after
+  TIMEOUT may perform it after a younger write to the same line. TIMEOUT must
+  be set above every home's atomic latency.
+- A locally completed atomic holds the AW channel until its own B handshake,
+  and while an atomic waits for its trackers no new read burst starts.
+- The write tracker unit testbench has no atomic case. The reference model
+  fixes an atomic's old value at acceptance, so no test mixes CPU writes with
+  atomics to one line.
+- The specification leaves these open, and the tests accept either reading:
+  whether a held snoop's answer may leave before its write-back (the snoop
+  credit rule allows it, the hold outcome says after the commit), whether
+  GRANT_ACK may follow the write-back, whether a home may send SNP_SHARE to a
+  line where the bridge is only a sharer, whether the error code of READ_DATA
+  that a replay replaces is counted, whether the AW of a fifth barrier
+  stalls, and whether ERR_INFO reads as zero after the log is cleared.
+- The tests read one rule more strictly than the table of meeting requests
+  states: a read must see a newer write that committed before its ordering
+  point.
+- Test gaps: INVALIDATE removing CPU copies is seen only as the request and
+  the home's sharer list, the window where a new error meets a clear of
+  INT_STATUS or the log has no directed test, CLEAN and INVALIDATE order
+  against older writes is checked only to within 4 cycles on the data
+  channel, the reset tests do not confirm that a held snoop was in flight,
+  the ordering-point check skips reads behind an older device write, lines of
+  one burst are not checked for commit order among themselves, and the read
+  path and review case tests run at the small and mid builds only.
+- With write reports backed up, a write tracker error counter can rise before
+  its INT_STATUS bit and log entry.
+- Mutant M17 is waived with its reason in `dv/mutants.tsv`, and so is M07.
