@@ -108,9 +108,13 @@ module iocb_write_tracker_checker #(
 
   no_alloc_before_write_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wt_alloc_valid |-> !write_back_unsent[wt_alloc_index]) and
-      (wt_free_valid |-> !write_back_unsent[wt_free_index]))
-  else $error("%m: tracker offered or allocated with its write-back unsent");
+      wt_alloc_valid |-> !write_back_unsent[wt_alloc_index])
+  else $error("%m: tracker %0d allocated with its write-back unsent", wt_alloc_index);
+
+  no_offer_before_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wt_free_valid |-> !write_back_unsent[wt_free_index])
+  else $error("%m: tracker %0d offered with its write-back unsent", wt_free_index);
 
   write_back_of_committed :
   assert property (@(posedge clk) disable iff (!rst_n)
