@@ -664,5 +664,7 @@ Not covered yet
   reads.
 * The read tracker and the reorder unit have no testbench of their own.
 * The mutant table holds its 30 rows. M04 and M12 are proved equivalent, and
-  M07 and M17 are waived. M30 did not build and was replaced by M31.
+  M07 and M17 are waived. M30 did not build and was replaced by M31. The line
+  of M21 was rewritten for far atomics, so the row left the table and M32
+  replaced it.
 * Coverage collection and the formal proofs are not set up.
