@@ -101,7 +101,8 @@ def draw(unit, count, test, files):
             break
     if any(wanted.values()):
         sys.exit("not enough eligible lines in %s" % " ".join(files))
-    first = len(rows) + 1
+    # Rows whose line is gone leave the table, so new IDs follow the highest.
+    first = max([int(row[0][1:]) for row in rows], default=0) + 1
     new_file = not os.path.exists(TABLE)
     with open(TABLE, "a") as handle:
         if new_file:
