@@ -118,15 +118,15 @@ and checked against its target. Run a single test with `make test-<name>`.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | @WBF@ | `make test-top_write_bandwidth_full` |
-| The same, mid build (16 write trackers, 45 cycles) | at least 90% | @WBM@ | `make test-top_write_bandwidth_mid` |
-| Reads, full build (256 read trackers, fixed 180-cycle memory latency, 8 IDs) | at least 90% of the R bus | @RBF@ | `make test-top_read_bandwidth_full` |
-| Reads, mid build (32 read trackers, 90 cycles) | at least 90% | @RBM@ | `make test-top_read_bandwidth_mid` |
-| Idle latency from AR accept to `m_fab_rreq_valid`, full build | at most 4 cycles | @LF@ | `make test-top_read_latency_full` |
-| The same, mid build | at most 4 cycles | @LM@ | `make test-top_read_latency_mid` |
-| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | @NS@ | `make test-top_no_snoop_rate_full` |
-| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | @UA@ | `make test-top_unaligned_rate_full` |
-| Snoop answer, every snoop of every top-level test | at most 24 cycles | checked on every snoop | `make test` (the home model checks each snoop) |
+| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | 97.6% | `make test-top_write_bandwidth_full` |
+| The same, mid build (16 write trackers, 45 cycles) | at least 90% | 100.0% | `make test-top_write_bandwidth_mid` |
+| Reads, full build (256 read trackers, fixed 180-cycle memory latency, 8 IDs) | at least 90% of the R bus | 100.0% | `make test-top_read_bandwidth_full` |
+| Reads, mid build (32 read trackers, 90 cycles) | at least 90% | 100.0% | `make test-top_read_bandwidth_mid` |
+| Idle latency from AR accept to `m_fab_rreq_valid`, full build | at most 4 cycles | 4 cycles | `make test-top_read_latency_full` |
+| The same, mid build | at most 4 cycles | 4 cycles | `make test-top_read_latency_mid` |
+| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | 97.6% | `make test-top_no_snoop_rate_full` |
+| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | 97.2% | `make test-top_unaligned_rate_full` |
+| Snoop answer, every snoop of every top-level test | at most 24 cycles | 5 cycles worst | `make test` (the home model checks each snoop) |
 
 The bus figures count W or R handshakes per cycle from the first to the last
 handshake of the test.
@@ -140,7 +140,7 @@ The synthesis figures are from before placement, with ideal wires and
 clocks, on the RTL before far atomics and the write-back credit changes.
 No layout has been run.
 
-The last full `make regress` ran before the write-back credit fix: @REG@.
+The last full `make regress` ran before the write-back credit fix: 204 runs, 154 passed and 50 failed, and every failure was a stress run short of data credits that hit the write-back fault fixed since.
 
 ## Known issues
 
