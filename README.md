@@ -156,6 +156,8 @@ reading, or a point the specification leaves open. Only the tests in
   when this was written. No full-build cell count or slack exists, and the
   mid figures predate far atomics. Place and route (`make pnr`), the
   gate-level test and the check from X are not built.
+- `.ci/run` took about 19 minutes on 8 cores (with a synthesis run beside
+  it), against the aim of about ten.
 - Coverage collection and the SymbiYosys proofs of ordering and exclusive
   ownership are not set up, so CI runs only lint, test, elab and mutants.
 - An atomic counts as committed at its timeout, so a home that answers after
