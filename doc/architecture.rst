@@ -459,7 +459,7 @@ build met the clock with margin.
 
 The full build has no figure yet. Its synthesis with the speed script was
 stopped after more than an hour in ABC mapping, and the run with the area
-script had not finished when these notes were written. Because the mid build
+script was stopped in ABC mapping after about 100 minutes. Because the mid build
 alone has over 250,000 cells, ``make pnr`` must take the block unit by unit
 or at reduced sizes.
 

@@ -152,8 +152,8 @@ reading, or a point the specification leaves open. Only the tests in
   at most 121 of 128 write trackers and 145 of 256 read trackers at once at
   the full build.
 - `make synth-full` has not finished. With the speed script its ABC mapping
-  ran for more than an hour, and the run with the area script had not ended
-  when this was written. No full-build cell count or slack exists, and the
+  ran for more than an hour, and the run with the area script was stopped in
+  ABC mapping after about 100 minutes. No full-build cell count or slack exists, and the
   mid figures predate far atomics. Place and route (`make pnr`), the
   gate-level test and the check from X are not built.
 - `.ci/run` took about 19 minutes on 8 cores (with a synthesis run beside
