@@ -519,8 +519,8 @@ class iocb_test_atomic_trackers extends iocb_atomic_test;
 
     env.cfg.mem_latency_min = 20;
     env.cfg.mem_latency_max = 40;
-    for (int n = 0; n < holders; n++) env.cfg.hold_reads[held + 42'(n)] = 1;
-    env.cfg.hold_reads[pair] = 1;
+    for (int n = 0; n < holders; n++) env.home.hold_reads(held + 42'(n));
+    env.home.hold_reads(pair);
     no_backpressure();
     env.wait_link();
     fork

@@ -60,9 +60,6 @@ class home_config;
   bit [1:0] atomic_error[bit [41:0]];
   bit       atomic_poison[bit [41:0]];
 
-  // READS HELD UNTIL THE TEST RELEASES THEM
-  bit       hold_reads[bit [41:0]];
-
   function new();
     foreach (home_table[index]) home_table[index] = 0;
   endfunction

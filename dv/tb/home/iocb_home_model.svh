@@ -61,7 +61,6 @@ class home_model;
   home_request write_waiting[16][$];
   home_request reverse_batch[$];
   home_request reverse_release[$];
-  home_request held_reads[$];
   home_message reverse_last;
   int          last_write_arrival;
   home_request retried[16][2][$];
@@ -344,7 +343,6 @@ class home_model;
     due_list.delete();
     reverse_batch.delete();
     reverse_release.delete();
-    held_reads.delete();
     reverse_last = null;
     credit_grant_due.delete();
     snoops_out.delete();
@@ -921,7 +919,6 @@ class home_model;
         entry.waiting.push_back(request);
         mark(entry);
       end else if (request.retry || retry_oldest(request)) send_retry(request);
-      else if (!request.write_lane && cfg.hold_reads.exists(request.line)) held_reads.push_back(request);
       else begin
         home_line entry = get_line(request.line);
         entry.waiting.push_back(request);
@@ -1575,20 +1572,8 @@ class home_model;
     read_held[line] = 1;
   endfunction
 
-  // Reads held by hold_reads wait in their line, and reads held by the
-  // configuration's hold_reads wait in held_reads.
   function void release_reads(bit [41:0] line);
     read_held.delete(line);
-    cfg.hold_reads.delete(line);
-    for (int index = 0; index < held_reads.size(); ) begin
-      if (held_reads[index].line == line) begin
-        home_line entry = get_line(line);
-        entry.waiting.push_back(held_reads[index]);
-        held_reads.delete(index);
-      end else begin
-        index++;
-      end
-    end
     mark(get_line(line));
   endfunction
 
@@ -1680,11 +1665,11 @@ class home_model;
       $display("home model: %0d injected message sets never sent", inject_queue.size());
     end
     if (snoops_out.size() > 0 || due_list.size() > 0 || reverse_batch.size() > 0 || reverse_release.size() > 0
-        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0 || held_reads.size() > 0) begin
+        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0) begin
       ok = 0;
-      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants, %0d held reads pending",
+      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants pending",
                snoops_out.size(), due_list.size(), reverse_batch.size() + reverse_release.size(),
-               cpu_incoming.size(), credit_grant_due.size(), held_reads.size());
+               cpu_incoming.size(), credit_grant_due.size());
     end
     for (int home = 0; home < 16; home++) begin
       if (snp_queue[home].size() + rsp_queue[home].size() + dat_queue[home].size() > 0) begin
