@@ -200,10 +200,34 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 $(SYNTH_TARGETS): synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	@echo "synthesis of the $* build"
-	@TMPDIR=/tmp $(SYNTH_FLOW) NUM_CORES=$$(nproc) synth > $(BUILD_DIR)/synth/$*/flow.log 2>&1 \
+	@TMPDIR=/tmp TERM=xterm $(SYNTH_FLOW) NUM_CORES=$$(nproc) synth > $(BUILD_DIR)/synth/$*/flow.log 2>&1 \
 		|| { tail -30 $(BUILD_DIR)/synth/$*/flow.log; exit 1; }
 	@LIB_FILES="$$($(SYNTH_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-		syn/report.sh $* $(BUILD_DIR)/synth/$*
+		syn/report.sh iocb_$* $(BUILD_DIR)/synth/$* iocb_top
+
+# One unit alone at a build, for example synth-unit-full-order_table, in
+# build/synth/<build>-<unit>. Its ports get the budgets of the SDC.
+SYNTH_UNITS := addr_map apb_regs axi_front error_unit fabric_port maint_atomic \
+	order_table read_tracker resp_rob snoop_engine write_tracker
+SYNTH_UNIT_TARGETS := $(foreach build,small mid full,$(addprefix synth-unit-$(build)-,$(SYNTH_UNITS)))
+unit_build = $(word 1,$(subst -, ,$(1)))
+unit_name = $(word 2,$(subst -, ,$(1)))
+
+SYNTH_UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk REPO_DIR=$(CURDIR) FLOW_HOME=$(FLOW_HOME) \
+	SYNTH_BUILD=$(call unit_build,$*) UNIT=$(call unit_name,$*) \
+	WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/$*
+
+.PHONY: $(SYNTH_UNIT_TARGETS)
+
+$(SYNTH_UNIT_TARGETS): synth-unit-%:
+	@rm -rf $(BUILD_DIR)/synth/$*
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@echo "synthesis of $(call unit_name,$*) alone, $(call unit_build,$*) build"
+	@TMPDIR=/tmp TERM=xterm $(SYNTH_UNIT_FLOW) NUM_CORES=$$(nproc) synth > $(BUILD_DIR)/synth/$*/flow.log 2>&1 \
+		|| { tail -30 $(BUILD_DIR)/synth/$*/flow.log; exit 1; }
+	@LIB_FILES="$$($(SYNTH_UNIT_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		syn/report.sh iocb_$(call unit_name,$*) $(BUILD_DIR)/synth/$* iocb_$(call unit_name,$*)
 
 # GATE-LEVEL CHECKS
 # Not part of CI. The synthesized small build replaces the RTL in one

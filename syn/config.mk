@@ -12,27 +12,29 @@ export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
 export SDC_FILE = $(REPO_DIR)/syn/iocb_top.sdc
 
 # PARAMETERS
-# Every unit gets the build's parameters, and slang drops those a unit does
-# not declare. The burst records follow the tracker counts as in the top.
+# Yosys's own front end refuses a parameter that the unit does not declare,
+# so each build parameter is passed only to the units that have it. The
+# burst records follow the tracker counts as in the top.
 build_parameter = $(shell sed -n 's/^-G$(1)=//p' $(REPO_DIR)/rtl/iocb_$(SYNTH_BUILD).f)
+unit_parameters := $(shell sed -n 's/^ *parameter \([A-Z_0-9]*\) *=.*/\1/p' $(REPO_DIR)/rtl/iocb_$(UNIT).v)
+unit_parameter = $(if $(filter $(1),$(unit_parameters)),$(1) $(2))
 UNIT_WRITE_TRACKERS ?= $(call build_parameter,WRITE_TRACKERS)
 UNIT_READ_TRACKERS ?= $(call build_parameter,READ_TRACKERS)
-export VERILOG_TOP_PARAMS = DATA_WIDTH $(call build_parameter,DATA_WIDTH) \
-	ID_WIDTH $(call build_parameter,ID_WIDTH) \
-	WRITE_TRACKERS $(UNIT_WRITE_TRACKERS) \
-	READ_TRACKERS $(UNIT_READ_TRACKERS) \
-	B_BURSTS $(UNIT_WRITE_TRACKERS) \
-	R_BURSTS $(UNIT_READ_TRACKERS)
+export VERILOG_TOP_PARAMS = $(call unit_parameter,DATA_WIDTH,$(call build_parameter,DATA_WIDTH)) \
+	$(call unit_parameter,ID_WIDTH,$(call build_parameter,ID_WIDTH)) \
+	$(call unit_parameter,WRITE_TRACKERS,$(UNIT_WRITE_TRACKERS)) \
+	$(call unit_parameter,READ_TRACKERS,$(UNIT_READ_TRACKERS)) \
+	$(call unit_parameter,B_BURSTS,$(UNIT_WRITE_TRACKERS)) \
+	$(call unit_parameter,R_BURSTS,$(UNIT_READ_TRACKERS))
 
 # SYNTHESIS
-export SYNTH_HDL_FRONTEND = slang
+# Yosys's own Verilog front end gives instances with the same parameters one
+# module, so a kept tracker entry is mapped once. The slang front end gave
+# every instance a module of its own, several hundred ABC runs at the full
+# build.
+export SYNTH_HDL_FRONTEND =
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
-# Flat mapping of the full build sat in ABC for more than an hour. The
-# slang front end gives every instance its own module, so each kept tracker
-# entry is mapped on its own, several hundred ABC runs at the full build.
-# With the speed script the full build took over an hour in ABC alone, so
-# both builds use the area script.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 200
 export ABC_AREA = 1

@@ -1,27 +1,35 @@
 #!/usr/bin/env bash
 set -euo pipefail
 : "${LIB_FILES:?LIB_FILES must name the slow-corner Liberty files}"
-build=$1
+nickname=$1
 work=$(realpath "$2")
-results=$work/results/asap7/iocb_$build/base
+design=$3
+results=$work/results/asap7/$nickname/base
 report=$work/report.txt
 
-stat=$(ls "$work"/reports/asap7/iocb_$build/base/synth_stat.txt)
+stat=$(ls "$work"/reports/asap7/$nickname/base/synth_stat.txt)
 {
   echo "== CELLS AND AREA"
-  awk '/^=== design hierarchy ===/ { found = 1 } found && $3 == "iocb_top" { print $1, "cells"; exit }' "$stat"
-  grep -E 'Chip area for top module' "$stat"
+  # A unit with no kept submodule has no hierarchy section.
+  awk -v design="$design" '/^=== design hierarchy ===/ { hierarchy = 1 }
+    hierarchy && $3 == design { total = $1 }
+    /^=== / && !hierarchy { module = $2 }
+    !hierarchy && module == design && / cells$/ && flat == "" { flat = $1 }
+    END { print (total != "" ? total : flat), "cells" }' "$stat"
+  grep -E 'Chip area for top module' "$stat" || grep -E "Chip area for module '.$design'" "$stat"
   echo "== CELLS BY UNIT"
-  awk -f "$(dirname "$0")"/unit_cells.awk "$stat"
+  awk -v design="$design" -f "$(dirname "$0")"/unit_cells.awk "$stat"
   echo "== MACROS"
   awk '/^=== design hierarchy ===/ { found = 1 } found && $3 ~ /^fakeregfile/ { print $1, $3; macros = 1 }
     END { if (!macros) print "none" }' "$stat"
 } > "$report"
 
-RESET_UNTIMED=1 NETLIST=$results/1_2_yosys.v SDC_FILE=$(dirname "$0")/iocb_top.sdc \
+DESIGN=$design RESET_UNTIMED=1 NETLIST=$results/1_2_yosys.v SDC_FILE=$(dirname "$0")/iocb_top.sdc \
   sta -no_init -exit "$(dirname "$0")"/report.tcl >> "$report" 2>&1
 
-for section in "CELLS AND AREA" "CELLS BY UNIT" MACROS "SETUP CHECKS" "WORST SLACK" "WORST PATH OF EACH UNIT" \
+# check_setup prints nothing when every check passes.
+grep -q '^== SETUP CHECKS$' "$report" || { echo "report section missing: SETUP CHECKS"; exit 1; }
+for section in "CELLS AND AREA" "CELLS BY UNIT" MACROS "WORST SLACK" "WORST PATH OF EACH UNIT" \
   "TWENTY WORST PATHS" "WORST PATH"; do
   grep -A1 "^== $section\$" "$report" | tail -1 | grep -qv '^==' \
     || { echo "report section missing or empty: $section"; exit 1; }

@@ -5,7 +5,7 @@ foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design iocb_top
+link_design $::env(DESIGN)
 read_sdc $::env(SDC_FILE)
 
 puts "== SETUP CHECKS"

@@ -2,7 +2,7 @@
 /^=== / {
   in_hierarchy = 0
   module = $2
-  unit = "iocb_top"
+  unit = design
   if (split(module, parts, "$") > 1) {
     split(parts[2], path, ".")
     unit = path[2]
@@ -10,7 +10,7 @@
   if (!(unit in cells)) { order[++units] = unit }
   next
 }
-in_hierarchy && $3 == "iocb_top" && total == "" { total = $1 }
+in_hierarchy && $3 == design && total == "" { total = $1 }
 in_hierarchy { next }
 /^ +[0-9]+ +[0-9.E+-]+ +cells$/ { cells[unit] += $1 }
 /^ +[0-9]+ +[0-9.E+-]+ +DFF/ { flops[unit] += $1 }
@@ -23,6 +23,7 @@ END {
     printf "%-16s %9d %8d %7d %12.1f\n", u, cells[u], flops[u], macros[u], area[u]
     sum += cells[u]
   }
+  if (total == "" && units == 1) { total = sum }
   if (total == "" || sum != total) {
     printf "Error: unit cells add up to %d, the design has %s\n", sum, total
   }
