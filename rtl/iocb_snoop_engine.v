@@ -162,19 +162,21 @@ module iocb_snoop_engine #(
   // A parked write stays holdable, so a later snoop of its line is parked on
   // it too. Only the first hold goes to the write tracker and only its answer
   // is marked held, because the write has one reserved write-back. The
-  // answers leave one per cycle from the commit on, so commit_match is the
-  // one slot answered in this cycle.
+  // answers of committed slots leave one per cycle, oldest parked first, so a
+  // snoop waits only for snoops parked before it. commit_match is the one
+  // slot answered in this cycle.
   reg [SNOOP_DEPTH-1:0] parked_valid_reg;
   reg [SNOOP_DEPTH-1:0] parked_done_reg;  // write committed, answer not yet queued
   reg [SNOOP_DEPTH-1:0] parked_extra_reg;  // parked behind an earlier snoop of the write
+  reg [SNOOP_DEPTH*SNOOP_DEPTH-1:0] parked_older_reg;  // per slot, the slots parked before it
   reg [WT_INDEX_WIDTH-1:0] parked_tracker_reg[0:SNOOP_DEPTH-1];
   reg [IOCB_SNOOP_ID_WIDTH-1:0] parked_id_reg[0:SNOOP_DEPTH-1];
   reg [IOCB_HOME_WIDTH-1:0] parked_home_reg[0:SNOOP_DEPTH-1];
 
   wire [SNOOP_DEPTH-1:0] free_slot;
   wire free_slot_unused;  // always found, at most SNOOP_DEPTH snoops are inside
-  wire [SNOOP_DEPTH-1:0] commit_match;
-  wire answer_any_unused;
+  wire [SNOOP_DEPTH-1:0] answer_request;
+  reg [SNOOP_DEPTH-1:0] commit_match;
   reg [SNOOP_DEPTH-1:0] commit_seen;
   reg [SNOOP_DEPTH-1:0] waiting_on_granted;
   reg [IOCB_SNOOP_ID_WIDTH-1:0] commit_id;
@@ -183,6 +185,8 @@ module iocb_snoop_engine #(
   integer slot;
   integer pick;
   integer fill;
+  integer candidate;
+  integer row;
 
   iocb_priority_picker #(
       .N(SNOOP_DEPTH)
@@ -203,13 +207,15 @@ module iocb_snoop_engine #(
 
   assign already_parked = |waiting_on_granted;
 
-  iocb_priority_picker #(
-      .N(SNOOP_DEPTH)
-  ) u_answer_picker (
-      .request(parked_done_reg | commit_seen),
-      .grant(commit_match),
-      .valid(answer_any_unused)
-  );
+  // OLDEST ANSWER FIRST
+  assign answer_request = parked_done_reg | commit_seen;
+
+  always @* begin
+    for (candidate = 0; candidate < SNOOP_DEPTH; candidate = candidate + 1) begin
+      commit_match[candidate] = answer_request[candidate]
+          & ~|(answer_request & parked_older_reg[candidate*SNOOP_DEPTH+:SNOOP_DEPTH]);
+    end
+  end
 
   always @* begin
     commit_id = {IOCB_SNOOP_ID_WIDTH{1'b0}};
@@ -229,6 +235,23 @@ module iocb_snoop_engine #(
     end else begin
       parked_valid_reg <= (parked_valid_reg & ~commit_match) | (free_slot & {SNOOP_DEPTH{park}});
       parked_done_reg  <= (parked_done_reg | commit_seen) & ~commit_match;
+    end
+  end
+
+  // A slot freed here is still valid in this cycle, so free_slot never
+  // names it and the new row holds only slots that stay parked.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parked_older_reg <= {(SNOOP_DEPTH * SNOOP_DEPTH) {1'b0}};
+    end else begin
+      for (row = 0; row < SNOOP_DEPTH; row = row + 1) begin
+        if (park && free_slot[row]) begin
+          parked_older_reg[row*SNOOP_DEPTH+:SNOOP_DEPTH] <= parked_valid_reg & ~commit_match;
+        end else begin
+          parked_older_reg[row*SNOOP_DEPTH+:SNOOP_DEPTH] <=
+              parked_older_reg[row*SNOOP_DEPTH+:SNOOP_DEPTH] & ~commit_match;
+        end
+      end
     end
   end
 

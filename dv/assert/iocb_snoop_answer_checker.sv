@@ -7,6 +7,8 @@ module iocb_snoop_answer_checker #(
     park,
     free_slot,
     parked_valid,
+    parked_older,
+    answer_request,
     commit_match,
     push_commit,
     push_decision,
@@ -35,6 +37,8 @@ module iocb_snoop_answer_checker #(
   input logic park;
   input logic [SNOOP_DEPTH-1:0] free_slot;
   input logic [SNOOP_DEPTH-1:0] parked_valid;
+  input logic [SNOOP_DEPTH*SNOOP_DEPTH-1:0] parked_older;
+  input logic [SNOOP_DEPTH-1:0] answer_request;
   input logic [SNOOP_DEPTH-1:0] commit_match;
   input logic push_commit;
   input logic push_decision;
@@ -82,6 +86,35 @@ module iocb_snoop_answer_checker #(
 
       parked_in_time :
       assert property (@(posedge clk) disable iff (!rst_n) !(parked_valid[slot] && age > PARK_LIMIT));
+    end
+  endgenerate
+
+  // AGE ORDER
+  genvar other;
+  generate
+    for (slot = 0; slot < SNOOP_DEPTH; slot = slot + 1) begin : g_order
+      logic [AGE_WIDTH-1:0] age;
+
+      assign age = parked_age_flat[slot*AGE_WIDTH+:AGE_WIDTH];
+
+      for (other = 0; other < SNOOP_DEPTH; other = other + 1) begin : g_other
+        logic [AGE_WIDTH-1:0] other_age;
+        logic older_bit;
+
+        assign other_age = parked_age_flat[other*AGE_WIDTH+:AGE_WIDTH];
+        assign older_bit = parked_older[slot*SNOOP_DEPTH+other];
+
+        older_parked :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(older_bit && (other == slot || !parked_valid[other])));
+        older_by_age :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(parked_valid[slot] && parked_valid[other] && other != slot &&
+              older_bit != (other_age > age)));
+        answer_oldest_first :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(commit_match[slot] && answer_request[other] && other_age > age));
+      end
     end
   endgenerate
 

@@ -16,6 +16,7 @@ module tb_snoop_engine #(
   localparam longint ACK_GAP = 3;  // cycles from a grant to the first snoop of its line
   localparam longint QUEUE_WAIT_LIMIT = 2 * SNOOP_DEPTH + 2;
   localparam int MAX_ERRORS = 20;
+  localparam int OLDEST_STREAM = 20;  // snoops that park behind the held one
   localparam longint LINE_A = 'h0100;
   localparam longint LINE_B = 'h0101;
   localparam longint LINE_C = 'h0102;
@@ -47,6 +48,12 @@ module tb_snoop_engine #(
     longint sent;
     longint queued;
   } answer_t;
+
+  typedef struct {
+    answer_t answer;
+    int tracker;
+    bit committed;
+  } parked_t;
 
   // DUT PORTS
   logic clk;
@@ -137,10 +144,8 @@ module tb_snoop_engine #(
   bit [WRITE_TRACKERS-1:0] staged_write_hits;
   bit [READ_TRACKERS-1:0] staged_read_hits;
   answer_t expected[$];
-  bit parked_valid[WRITE_TRACKERS];
-  answer_t parked_answer[WRITE_TRACKERS];
-  answer_t parked_later[WRITE_TRACKERS][$];  // further snoops parked on the same write
-  answer_t answers_after_commit[$];  // queued one per cycle after the first
+  bit parked_valid[WRITE_TRACKERS];  // write has a parked snoop and has not committed
+  parked_t parked[$];  // in the order of parking
   int snoops_inside;
   int outstanding[longint];  // snoops per line, from send to response
 
@@ -198,9 +203,8 @@ module tb_snoop_engine #(
       write_granted_at[t] = -100;
       write_freed_at[t] = -100;
       parked_valid[t] = 1'b0;
-      parked_later[t].delete();
     end
-    answers_after_commit.delete();
+    parked.delete();
     for (int r = 0; r < READ_TRACKERS; r++) begin
       read_busy[r] = 1'b0;
       read_line[r] = LINE_POOL + 'h2000 + longint'(r);
@@ -331,6 +335,7 @@ module tb_snoop_engine #(
     answer_t answer;
     answer_t head;
     int latency;
+    int oldest;
 
     // reference decision
     expect_hold = 1'b0;
@@ -420,25 +425,28 @@ module tb_snoop_engine #(
                             expected[0].queued));
     end
 
-    // answers decided now, a parked one first
-    if (answers_after_commit.size() > 0) begin
-      answer_t later = answers_after_commit.pop_front();
-      later.queued = cycle;
-      expected.push_back(later);
-    end else if (commit >= 0 && parked_valid[commit]) begin
-      parked_answer[commit].queued = cycle;
-      expected.push_back(parked_answer[commit]);
+    // answers decided now, the oldest committed parked snoop first
+    if (commit >= 0 && parked_valid[commit]) begin
+      foreach (parked[position]) begin
+        if (parked[position].tracker == commit) parked[position].committed = 1'b1;
+      end
       parked_valid[commit] = 1'b0;
-      foreach (parked_later[commit][position]) answers_after_commit.push_back(parked_later[commit][position]);
-      parked_later[commit].delete();
+    end
+    oldest = -1;
+    foreach (parked[position]) begin
+      if (oldest < 0 && parked[position].committed) oldest = position;
+    end
+    if (oldest >= 0) begin
+      head = parked[oldest].answer;
+      head.queued = cycle;
+      expected.push_back(head);
+      parked.delete(oldest);
     end
     if (staged_valid) begin
-      if (expect_hold) begin
-        answer.held = 1'b1;
-        parked_answer[granted] = answer;
+      if (expect_park) begin
+        answer.held = expect_hold;
+        parked.push_back('{answer, granted, 1'b0});
         parked_valid[granted] = 1'b1;
-      end else if (expect_park) begin
-        parked_later[granted].push_back(answer);
       end else begin
         expected.push_back(answer);
       end
@@ -513,11 +521,7 @@ module tb_snoop_engine #(
   endtask
 
   function automatic bit engine_empty();
-    bit any_parked;
-    any_parked = 1'b0;
-    for (int t = 0; t < WRITE_TRACKERS; t++) any_parked |= parked_valid[t];
-    return source.size() == 0 && !staged_valid && expected.size() == 0 && !any_parked
-        && answers_after_commit.size() == 0
+    return source.size() == 0 && !staged_valid && expected.size() == 0 && parked.size() == 0
         && snoops_inside == 0;
   endfunction
 
@@ -825,6 +829,43 @@ module tb_snoop_engine #(
     expect_counts("response stall", 1, 1, 0);
   endtask
 
+  // Two snoops of line A park on write 0 and the snoop of line C on write 1,
+  // in slots 0 to 2. Write 0 commits, then write 1, and from then on a new
+  // snoop parks in slot 0 or 1 every cycle and its write commits in the next.
+  // The answer of line C must not wait behind these younger snoops.
+  task automatic case_oldest_answer_first();
+    int stream_trackers;
+    int tracker;
+    reset_engine();
+    snapshot();
+    commit_parked = 1'b0;
+    worst_latency = 0;
+    stream_trackers = WRITE_TRACKERS - 2;
+    grant_write(0, LINE_A, 1'b1);
+    grant_write(1, LINE_C, 1'b1);
+    void'(send_snoop(IOCB_SNP_INVALIDATE, LINE_A));
+    void'(send_snoop(IOCB_SNP_SHARE, LINE_A));
+    void'(send_snoop(IOCB_SNP_INVALIDATE, LINE_C));
+    for (int n = 0; n < OLDEST_STREAM; n++) begin
+      void'(send_snoop(IOCB_SNP_INVALIDATE, LINE_POOL + longint'(n)));
+    end
+
+    for (int step_index = 0; step_index < OLDEST_STREAM + 5; step_index++) begin
+      if (step_index >= 2 && step_index - 2 < OLDEST_STREAM) begin
+        tracker = 2 + (step_index - 2) % stream_trackers;
+        grant_write(tracker, LINE_POOL + longint'(step_index) - 2, 1'b1);
+      end
+      if (step_index == 3) commit_force = 0;
+      if (step_index == 4) commit_force = 1;
+      if (step_index >= 5) commit_force = 2 + (step_index - 5) % stream_trackers;
+      step();
+    end
+    drain("oldest answer first");
+    expect_counts("oldest answer first", 2 + OLDEST_STREAM, 0, 0);
+    expect_true(worst_latency <= ANSWER_BOUND,
+                $sformatf("oldest answer first: worst answer %0d cycles", worst_latency));
+  endtask
+
   task automatic case_reset_with_parked();
     grant_write(0, LINE_A, 1'b1);
     parked_delay = 1000;
@@ -853,6 +894,7 @@ module tb_snoop_engine #(
     case_allocation_in_flight();
     case_response_stall();
     case_reset_with_parked();
+    case_oldest_answer_first();
   endtask
 
   // RANDOM TRAFFIC
