@@ -205,9 +205,11 @@ one of ``SNOOP_DEPTH`` parking slots. A parked write stays holdable, so a later
 snoop of its line is parked on the same write. That snoop gives no second
 ``snp_hold``, because the write has one reserved write-back, and its answer
 has ``snp_retire_held`` low. An answer enters the response queue in its
-decision or commit cycle and is offered on ``m_snprsp`` in the next. When
-several snoops are parked on the committing write, their answers enter one
-per cycle from the commit on. With
+decision or commit cycle and is offered on ``m_snprsp`` in the next. The
+answers of committed parked snoops enter one per cycle, oldest parked snoop
+first. Each slot keeps the set of slots parked before it
+(``parked_older_reg``), so a committed snoop waits only for older ones and
+is never passed by a snoop parked after it. With
 8 held snoops back to back the worst answer took 5 cycles at the top-level
 ports in the unit testbench.
 

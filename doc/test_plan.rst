@@ -1067,10 +1067,16 @@ the same way.
      - the same
      - snoop credits with the home, inside the bridge and owed back add up
        to ``SNOOP_DEPTH``, the response credits in hand cover every snoop
-       given a credit, and every snoop is answered within 24 cycles
+       given a credit, every snoop is answered within 24 cycles, committed
+       parked snoops are answered oldest first
        (``iocb_snoop_count_checker``, ``iocb_snoop_answer_checker``), and a
        write is held at most once before its commit (``hold_once``)
-     - smtbmc yices, k-induction, does not close, see below
+     - smtbmc yices, k-induction, unbounded
+   * - holds
+     - the same
+     - ``hold_once`` alone, with the rule that a held write commits within
+       12 cycles removed
+     - smtbmc yices, k-induction, unbounded
    * - commit
      - ``iocb_write_tracker_commit``
      - a write commits only while granted and never in the cycle of its
@@ -1095,11 +1101,14 @@ the same way.
 
 The k-induction proofs use helper assertions. Of the snoops parked on one
 write and not yet committed, exactly one took the hold and it is the
-oldest. The held queue of the commit selection holds exactly the parked
+oldest, and no parked snoop is older than the commit age of 14 cycles. The
+held queue of the commit selection holds exactly the parked
 writes, each once, and the registered picks match their indices. These are
 in ``dv/formal/iocb_formal_helpers.sv`` and are bound only in the formal
 build, because they read memories of the RTL. The same file holds
-``hold_once``, which the snoops proof asserts and the commit proof assumes.
+``hold_once``, which the snoops and holds proofs assert and the commit proof
+assumes. The holds proof removes the commit time rule of the port proof, so
+the commit proof does not rest on a rule that it shows itself.
 
 The ordering table proof did not close by induction or by abc pdr within
 its time, so it is a bounded proof. By our count of the RTL registers, a
@@ -1124,12 +1133,27 @@ A snoop reaches the engine one cycle after the port and is decided in the
 next, so an answer entered at the decision is three cycles old a cycle later.
 A held write commits within 12 cycles of its hold (an assumption of the port
 proof), so every snoop parked on it sees the commit at most 14 cycles old.
-The answers of committed parked snoops then enter the response queue one per
-cycle, lowest parking slot first, and ``parked_in_time`` requires each to
-leave its slot by age 22. Every snoop inside the bridge holds a response
-credit, so the queue moves one place per cycle, and ``answer_on_schedule``
-requires an answer's age plus its distance from the head to stay within 23.
-It is then on ``m_fab_rsp_valid`` within 24 cycles.
+The answers of committed parked snoops enter the response queue one per
+cycle, oldest parked snoop first. The engine keeps, for each parking slot,
+the set of slots parked before it, and ``older_by_age`` ties that set to
+the ages in the checker. A parked snoop of age 14 has committed, and any
+older one would be older than 14, so it is the oldest committed snoop and
+leaves in that cycle (``leaves_by_commit_age``). This is stricter than
+``parked_in_time``, which requires each to leave its slot by age 22. Every
+snoop inside the bridge holds a response credit, so the queue moves one
+place per cycle, and ``answer_on_schedule`` requires an answer's age plus
+its distance from the head to stay within 23. It is then on
+``m_fab_rsp_valid`` within 24 cycles.
+
+The engine used to answer committed parked snoops lowest slot first. A
+bounded run of the snoops task at depth 34 with abc bmc3 on that engine
+found a snoop parked in slot 2 whose write committed at age 14 and which
+was then passed by nine younger snoops, parked in slots 0 and 1 one per
+cycle and each committed in the cycle after its hold. It left its slot at
+age 23, so its answer could not reach the port within 24 cycles.
+``snoop_engine_directed_small`` repeats this pattern in its
+``oldest answer first`` case, which fails on the old engine with answers out
+of order.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1227,6 +1251,18 @@ assertion. A fault whose proof still passes, or ends undecided, fails
    * - F11
      - snoops
      - a snoop parked behind a held one holds the write again
+     - ``hold_once``
+   * - F12
+     - snoops
+     - committed parked snoops are answered lowest slot first
+     - ``answer_oldest_first``
+   * - F13
+     - snoops
+     - a slot that leaves stays in the older set of the other slots
+     - ``older_parked``
+   * - F14
+     - holds
+     - the change of F11
      - ``hold_once``
 
 Results

@@ -4,7 +4,8 @@
 // build reads the slot trackers, which sit in a memory.
 module iocb_parked_slots_checker #(
     parameter WRITE_TRACKERS = 4,
-    parameter SNOOP_DEPTH = 8
+    parameter SNOOP_DEPTH = 8,
+    parameter COMMIT_AGE_LIMIT = 14
 ) (
     clk,
     rst_n,
@@ -19,6 +20,8 @@ module iocb_parked_slots_checker #(
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam AGE_WIDTH = 6;
+  localparam [AGE_WIDTH-1:0] PARKED_AGE = 3;
+  localparam [AGE_WIDTH-1:0] COMMIT_AGE = COMMIT_AGE_LIMIT;
 
   input wire clk;
   input wire rst_n;
@@ -47,6 +50,15 @@ module iocb_parked_slots_checker #(
 
       assign first_tracker = parked_tracker_flat[first*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
       assign first_age = parked_age_flat[first*AGE_WIDTH+:AGE_WIDTH];
+
+      // A slot at the commit age has committed, and no older slot is left
+      // to go ahead of it, so it leaves in that cycle.
+      parked_aged :
+      assert property (@(posedge clk) disable iff (!rst_n) !(parked_valid[first] && first_age < PARKED_AGE));
+      waiting_young :
+      assert property (@(posedge clk) disable iff (!rst_n) !(waiting[first] && first_age > COMMIT_AGE));
+      leaves_by_commit_age :
+      assert property (@(posedge clk) disable iff (!rst_n) !(parked_valid[first] && first_age > COMMIT_AGE));
 
       hold_once :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,8 @@ bind iocb_formal_port iocb_snoop_answer_checker #(
     .park(u_snoop_engine.park),
     .free_slot(u_snoop_engine.free_slot),
     .parked_valid(u_snoop_engine.parked_valid_reg),
+    .parked_older(u_snoop_engine.parked_older_reg),
+    .answer_request(u_snoop_engine.answer_request),
     .commit_match(u_snoop_engine.commit_match),
     .push_commit(u_snoop_engine.push_commit),
     .push_decision(u_snoop_engine.push_decision),

@@ -1,11 +1,13 @@
 [tasks]
 credits
 snoops full
+holds full
 
 [options]
 mode prove
 credits: depth 8
-full: depth 14
+snoops: depth 14
+holds: depth 14
 timeout 420
 
 [engines]
@@ -15,6 +17,10 @@ smtbmc yices
 credits: read_slang -I . --top iocb_formal_port iocb_formal_port.sv iocb_formal_env.sv iocb_formal_port_bind.sv iocb_fabric_port.v iocb_fabric_port_credits.v iocb_fabric_port_dispatch.v iocb_fabric_port_pending.v iocb_fabric_port_retry.v iocb_snoop_engine.v iocb_priority_picker.v iocb_onehot_encoder.v iocb_credit_checker.sv
 full: read_slang -I . --top iocb_formal_port iocb_formal_port.sv iocb_formal_env.sv iocb_formal_port_bind.sv iocb_fabric_port.v iocb_fabric_port_credits.v iocb_fabric_port_dispatch.v iocb_fabric_port_pending.v iocb_fabric_port_retry.v iocb_snoop_engine.v iocb_priority_picker.v iocb_onehot_encoder.v iocb_snoop_count_checker.sv iocb_snoop_answer_checker.sv iocb_formal_helpers.sv iocb_formal_snoop_bind.sv
 prep -top iocb_formal_port
+# The holds task proves hold_once alone, without the commit time of held writes.
+holds: flatten
+holds: chformal -assume -remove c:*held_commits_in_time
+holds: chformal -assert -remove c:* c:*hold_once %d
 
 [files]
 ../../rtl/include/iocb_defs.vh
