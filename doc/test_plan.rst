@@ -1098,6 +1098,13 @@ the same way.
        after every line of the burst is done, and in the order of
        acceptance per ID (``iocb_bresp_checker``)
      - smtbmc yices, bounded, depth 12
+   * - rbeat
+     - ``iocb_resp_rob_rbeat``
+     - every R beat belongs to a started burst that still owes beats and
+       carries its ID, and RLAST is set on exactly the last beat of the
+       burst, so a burst that ends has exactly its AxLEN + 1 beats
+       (``iocb_rbeat_checker``)
+     - smtbmc bitwuzla, bounded, depth 12
 
 The k-induction proofs use helper assertions. Of the snoops parked on one
 write and not yet committed, exactly one took the hold and it is the
@@ -1126,7 +1133,24 @@ between bursts of one ID need invariants of their own. The helper file also
 holds the check that each waiting table entry counts the lines the B checker
 expects, which the B proof reads. In the proof an accepted burst can have
 its B handshake three cycles after acceptance, so depth 12 covers several
-bursts of every ID in turn.
+bursts of every ID in turn. A run of the B proof with abc pdr did not close
+in 9 minutes either. The done of a line is a free input of the B proof and
+may come one cycle after acceptance, while in the RTL it follows the
+ownership round trip of the line (a write retires at the earliest eight
+cycles after its allocation), so depth 12 reaches further than a real
+burst.
+
+The R beat proof runs at 64-bit data, 4 read trackers, 4 burst indices and
+2-bit IDs, with beat data held at zero. A burst started in the first cycle
+after reset gives its first R beat at step 4 and one beat per cycle after
+that, so depth 12 checks up to nine beats. That covers the first nine
+beats of every burst form (INCR and WRAP, every size and start address),
+a full line of eight beats and the step into the next line, and short
+bursts back to back, but not a long burst to its end. The proof did not close with abc pdr in 7 minutes,
+and we have no helper assertions for it yet, because the owed count of a
+burst is spread over the active burst and the three-entry output FIFO.
+Each step past 12 took several minutes with yices, bitwuzla and
+boolector.
 
 The snoop answer bound is argued in stages, and each stage is an assertion.
 A snoop reaches the engine one cycle after the port and is decided in the
@@ -1187,6 +1211,9 @@ assumptions encode H1 and H9 only.
   trackers, because the table only compares them.
 * B proof. Each line of an accepted burst reports its done once, and the
   done of a barrier is counted as its single line.
+* R beat proof. A burst index is started again only after every R beat of
+  its previous burst has been sent, because the read list frees the index
+  at the handshake of the last beat.
 
 No assumption restricts the order of grants, retries, credit grants or
 snoops, or a snoop in the cycle of a grant. The home may send a second snoop
@@ -1264,6 +1291,10 @@ assertion. A fault whose proof still passes, or ends undecided, fails
      - holds
      - the change of F11
      - ``hold_once``
+   * - F15
+     - rbeat
+     - RLAST is also set on a beat that ends a line
+     - ``r_last_on_last``
 
 Results
 ~~~~~~~
@@ -1382,11 +1413,12 @@ Not covered yet
   replaced it. The line of M27 went when INT_STATUS began to follow the write
   tracker counts, and M33 replaced it. The line of M11 went when snoops could
   park together on one write, and M34 replaced it.
-* The formal proofs do not cover the read ordering point, the R beats of a
-  burst, or that every allocated tracker retires and every burst gets its
-  B. The write-back rules of exclusive ownership are only simulated, the
-  ordering table and B proofs are bounded (depth 11 and 12), and the snoops
-  proof reaches depth 14 without closing by induction.
+* The formal proofs do not cover the read ordering point, or that every
+  allocated tracker retires exactly once and every burst gets its B. We
+  did not attempt these proofs in this round. The write-back rules of
+  exclusive ownership are only simulated.
+* The ordering table, B and R beat proofs are bounded (depth 11, 12 and
+  12). The R beat proof reaches the first nine beats of a burst only.
 * The port proof assumes that a held write commits within 12 cycles of its
   hold. The commit selection proof shows this only for cycles in which the
   reserved write-back path is free, and that this path is always free at

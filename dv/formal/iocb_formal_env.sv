@@ -358,3 +358,32 @@ module iocb_bresp_env #(
   endgenerate
 
 endmodule
+
+// READ LIST SIDE OF THE R BEAT PROOF
+// A burst index is started again only after every R beat of its previous
+// burst has been sent, because the list frees it at the handshake of the
+// last beat.
+module iocb_rbeat_env #(
+    parameter R_BURSTS = 4
+) (
+    clk,
+    s_start_valid,
+    s_start_burst,
+    owed_flat
+);
+
+  `include "iocb_defs.vh"
+
+  localparam R_INDEX_WIDTH = $clog2(R_BURSTS);
+  localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH + 1;
+
+  input wire clk;
+  input wire s_start_valid;
+  input wire [R_INDEX_WIDTH-1:0] s_start_burst;
+  input wire [R_BURSTS*BEAT_COUNT_WIDTH-1:0] owed_flat;
+
+  start_on_free_burst :
+  assume property (@(posedge clk)
+      !(s_start_valid && owed_flat[s_start_burst*BEAT_COUNT_WIDTH+:BEAT_COUNT_WIDTH] != 0));
+
+endmodule
