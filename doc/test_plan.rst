@@ -1104,7 +1104,7 @@ the same way.
        carries its ID, and RLAST is set on exactly the last beat of the
        burst, so a burst that ends has exactly its AxLEN + 1 beats
        (``iocb_rbeat_checker``)
-     - smtbmc bitwuzla, bounded, depth 12
+     - smtbmc yices, k-induction, unbounded
 
 The k-induction proofs use helper assertions. Of the snoops parked on one
 write and not yet committed, exactly one took the hold and it is the
@@ -1141,16 +1141,15 @@ cycles after its allocation), so depth 12 reaches further than a real
 burst.
 
 The R beat proof runs at 64-bit data, 4 read trackers, 4 burst indices and
-2-bit IDs, with beat data held at zero. A burst started in the first cycle
-after reset gives its first R beat at step 4 and one beat per cycle after
-that, so depth 12 checks up to nine beats. That covers the first nine
-beats of every burst form (INCR and WRAP, every size and start address),
-a full line of eight beats and the step into the next line, and short
-bursts back to back, but not a long burst to its end. The proof did not close with abc pdr in 7 minutes,
-and we have no helper assertions for it yet, because the owed count of a
-burst is spread over the active burst and the three-entry output FIFO.
-Each step past 12 took several minutes with yices, bitwuzla and
-boolector.
+2-bit IDs, with beat data held at zero. The beats owed by a burst are spread
+over the active burst, the output stage and the three-entry output FIFO,
+so the proof needs helper assertions, also in the helper file. The owed
+count of each burst equals the beats left in the active burst plus its
+beats in the output stage and FIFO, the FIFO pointers agree with its count,
+and a beat there has RLAST set exactly when the owed count equals its
+burst's beats up to and including it. Without them the proof did not close
+with abc pdr in 7 minutes, and a bounded run with bitwuzla took minutes per
+step past step 12.
 
 The snoop answer bound is argued in stages, and each stage is an assertion.
 A snoop reaches the engine one cycle after the port and is decided in the
@@ -1294,7 +1293,7 @@ assertion. A fault whose proof still passes, or ends undecided, fails
    * - F15
      - rbeat
      - RLAST is also set on a beat that ends a line
-     - ``r_last_on_last``
+     - ``last_matches_owed`` (a helper)
 
 Results
 ~~~~~~~
@@ -1417,8 +1416,7 @@ Not covered yet
   allocated tracker retires exactly once and every burst gets its B. We
   did not attempt these proofs in this round. The write-back rules of
   exclusive ownership are only simulated.
-* The ordering table, B and R beat proofs are bounded (depth 11, 12 and
-  12). The R beat proof reaches the first nine beats of a burst only.
+* The ordering table and B proofs are bounded (depth 11 and 12).
 * The port proof assumes that a held write commits within 12 cycles of its
   hold. The commit selection proof shows this only for cycles in which the
   reserved write-back path is free, and that this path is always free at

@@ -251,3 +251,151 @@ module iocb_bresp_lines_checker #(
   endgenerate
 
 endmodule
+
+// The beats still owed for each burst are those of the active burst and
+// those in the output stage and FIFO, and a beat there has RLAST set exactly
+// when no later beat of its burst follows it. Only the formal build reads
+// the FIFO storage, which sits in a memory.
+module iocb_rbeat_pipe_checker #(
+    parameter ID_WIDTH = 2,
+    parameter R_BURSTS = 4
+) (
+    clk,
+    rst_n,
+    owed_flat,
+    burst_id_flat,
+    active,
+    active_burst,
+    active_id,
+    active_left,
+    out_valid,
+    out_burst,
+    out_id,
+    out_last,
+    fifo_count,
+    fifo_read_pointer,
+    fifo_write_pointer,
+    fifo_burst_flat,
+    fifo_id_flat,
+    fifo_last
+);
+
+  `include "iocb_defs.vh"
+
+  localparam R_INDEX_WIDTH = $clog2(R_BURSTS);
+  localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH + 1;
+  localparam FIFO_DEPTH = 3;
+  localparam PLACES = FIFO_DEPTH + 1;  // FIFO from its head, then the output stage
+
+  input wire clk;
+  input wire rst_n;
+  input wire [R_BURSTS*BEAT_COUNT_WIDTH-1:0] owed_flat;
+  input wire [R_BURSTS*ID_WIDTH-1:0] burst_id_flat;
+  input wire active;
+  input wire [R_INDEX_WIDTH-1:0] active_burst;
+  input wire [ID_WIDTH-1:0] active_id;
+  input wire [IOCB_AXI_LEN_WIDTH-1:0] active_left;
+  input wire out_valid;
+  input wire [R_INDEX_WIDTH-1:0] out_burst;
+  input wire [ID_WIDTH-1:0] out_id;
+  input wire out_last;
+  input wire [1:0] fifo_count;
+  input wire [1:0] fifo_read_pointer;
+  input wire [1:0] fifo_write_pointer;
+  input wire [FIFO_DEPTH*R_INDEX_WIDTH-1:0] fifo_burst_flat;
+  input wire [FIFO_DEPTH*ID_WIDTH-1:0] fifo_id_flat;
+  input wire [FIFO_DEPTH-1:0] fifo_last;
+
+  // PLACES IN BEAT ORDER
+  reg [PLACES-1:0] place_valid;
+  reg [PLACES*R_INDEX_WIDTH-1:0] place_burst_flat;
+  reg [PLACES*ID_WIDTH-1:0] place_id_flat;
+  reg [PLACES-1:0] place_last;
+  integer place;
+  integer slot;
+
+  always @* begin
+    for (place = 0; place < FIFO_DEPTH; place = place + 1) begin
+      slot = fifo_read_pointer + place;
+      if (slot >= FIFO_DEPTH) slot = slot - FIFO_DEPTH;
+      place_valid[place] = place < fifo_count;
+      place_burst_flat[place*R_INDEX_WIDTH+:R_INDEX_WIDTH] =
+          fifo_burst_flat[slot*R_INDEX_WIDTH+:R_INDEX_WIDTH];
+      place_id_flat[place*ID_WIDTH+:ID_WIDTH] = fifo_id_flat[slot*ID_WIDTH+:ID_WIDTH];
+      place_last[place] = fifo_last[slot];
+    end
+    place_valid[FIFO_DEPTH] = out_valid;
+    place_burst_flat[FIFO_DEPTH*R_INDEX_WIDTH+:R_INDEX_WIDTH] = out_burst;
+    place_id_flat[FIFO_DEPTH*ID_WIDTH+:ID_WIDTH] = out_id;
+    place_last[FIFO_DEPTH] = out_last;
+  end
+
+  fifo_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= FIFO_DEPTH);
+  read_pointer_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_read_pointer < FIFO_DEPTH);
+  wire [2:0] pointer_sum;
+  wire [2:0] write_expected;
+
+  assign pointer_sum = fifo_read_pointer + fifo_count;
+  assign write_expected = (pointer_sum >= FIFO_DEPTH) ? pointer_sum - FIFO_DEPTH : pointer_sum;
+
+  write_pointer_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) write_expected == {1'b0, fifo_write_pointer});
+
+  // OWED BEATS PER BURST
+  genvar burst;
+  genvar position;
+  generate
+    for (burst = 0; burst < R_BURSTS; burst = burst + 1) begin : g_burst
+      reg [BEAT_COUNT_WIDTH-1:0] in_flight;
+      wire [BEAT_COUNT_WIDTH-1:0] owed;
+      wire here_active;
+      integer index;
+
+      assign owed = owed_flat[burst*BEAT_COUNT_WIDTH+:BEAT_COUNT_WIDTH];
+      assign here_active = active && active_burst == burst;
+
+      always @* begin
+        in_flight = here_active ? BEAT_COUNT_WIDTH'(active_left) + 1'b1 : {BEAT_COUNT_WIDTH{1'b0}};
+        for (index = 0; index < PLACES; index = index + 1) begin
+          if (place_valid[index] && place_burst_flat[index*R_INDEX_WIDTH+:R_INDEX_WIDTH] == burst) begin
+            in_flight = in_flight + 1'b1;
+          end
+        end
+      end
+
+      owed_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n) owed == in_flight);
+      active_id_matches :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(here_active && active_id != burst_id_flat[burst*ID_WIDTH+:ID_WIDTH]));
+    end
+
+    for (position = 0; position < PLACES; position = position + 1) begin : g_place
+      reg [BEAT_COUNT_WIDTH-1:0] up_to_here;  // beats of the same burst up to this place
+      wire [R_INDEX_WIDTH-1:0] place_burst;
+      integer earlier;
+
+      assign place_burst = place_burst_flat[position*R_INDEX_WIDTH+:R_INDEX_WIDTH];
+
+      always @* begin
+        up_to_here = {BEAT_COUNT_WIDTH{1'b0}};
+        for (earlier = 0; earlier <= position; earlier = earlier + 1) begin
+          if (place_valid[earlier] &&
+              place_burst_flat[earlier*R_INDEX_WIDTH+:R_INDEX_WIDTH] == place_burst) begin
+            up_to_here = up_to_here + 1'b1;
+          end
+        end
+      end
+
+      last_matches_owed :
+      assert property (@(posedge clk) disable iff (!rst_n) !(place_valid[position] &&
+          place_last[position] != (owed_flat[place_burst*BEAT_COUNT_WIDTH+:BEAT_COUNT_WIDTH] == up_to_here)));
+      id_matches_burst :
+      assert property (@(posedge clk) disable iff (!rst_n) !(place_valid[position] &&
+          place_id_flat[position*ID_WIDTH+:ID_WIDTH] != burst_id_flat[place_burst*ID_WIDTH+:ID_WIDTH]));
+    end
+  endgenerate
+
+endmodule

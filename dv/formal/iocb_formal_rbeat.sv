@@ -34,6 +34,9 @@ module iocb_formal_rbeat #(
   localparam R_INDEX_WIDTH = $clog2(R_BURSTS);
   localparam BEATS_PER_LINE = IOCB_LINE_WIDTH / DATA_WIDTH;
   localparam BEAT_INDEX_WIDTH = (BEATS_PER_LINE > 1) ? $clog2(BEATS_PER_LINE) : 1;
+  // Fields of an output FIFO word above the beat data, for the helper checks
+  localparam FIFO_ID_BIT = DATA_WIDTH + 2 + IOCB_AXI_RESP_WIDTH;
+  localparam FIFO_BURST_BIT = FIFO_ID_BIT + ID_WIDTH;
 
   input wire clk;
   input wire s_start_valid;

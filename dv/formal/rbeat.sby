@@ -2,15 +2,15 @@
 rbeat
 
 [options]
-mode bmc
-depth 12
+mode prove
+depth 6
 timeout 420
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -I . --top iocb_formal_rbeat iocb_formal_rbeat.sv iocb_formal_env.sv iocb_formal_rbeat_bind.sv iocb_resp_rob_rbeat.v iocb_fifo.v iocb_rbeat_checker.sv
+read_slang -I . --top iocb_formal_rbeat iocb_formal_rbeat.sv iocb_formal_env.sv iocb_formal_rbeat_bind.sv iocb_resp_rob_rbeat.v iocb_fifo.v iocb_rbeat_checker.sv iocb_formal_helpers.sv
 prep -top iocb_formal_rbeat
 
 [files]
@@ -21,3 +21,4 @@ prep -top iocb_formal_rbeat
 iocb_formal_rbeat.sv
 iocb_formal_rbeat_bind.sv
 iocb_formal_env.sv
+iocb_formal_helpers.sv
