@@ -1097,7 +1097,7 @@ the same way.
      - B answers only an accepted burst of its ID, each burst once, only
        after every line of the burst is done, and in the order of
        acceptance per ID (``iocb_bresp_checker``)
-     - smtbmc yices, bounded, depth 12
+     - smtbmc yices, k-induction, unbounded
    * - rbeat
      - ``iocb_resp_rob_rbeat``
      - every R beat belongs to a started burst that still owes beats and
@@ -1128,17 +1128,12 @@ allocated in the first cycle after reset, so its earliest retire is at step
 retire from three cycles after the allocation, which is earlier than the
 RTL can do it.
 
-The B proof did not close by induction either, because the table's links
-between bursts of one ID need invariants of their own. The helper file also
-holds the check that each waiting table entry counts the lines the B checker
-expects, which the B proof reads. In the proof an accepted burst can have
-its B handshake three cycles after acceptance, so depth 12 covers several
-bursts of every ID in turn. A run of the B proof with abc pdr did not close
-in 9 minutes either. The done of a line is a free input of the B proof and
-may come one cycle after acceptance, while in the RTL it follows the
-ownership round trip of the line (a write retires at the earliest eight
-cycles after its allocation), so depth 12 reaches further than a real
-burst.
+The B proof closes by induction with helper assertions on the links of
+the table. The checker's record of which waiting burst was accepted before
+which is a strict order, the tail of an ID is its youngest waiting burst,
+and every other waiting burst links to the next younger burst of its ID.
+The helper file also holds the check that each waiting table entry counts
+the lines the B checker expects, which the B proof reads.
 
 The R beat proof runs at 64-bit data, 4 read trackers, 4 burst indices and
 2-bit IDs, with beat data held at zero. The beats owed by a burst are spread
@@ -1201,7 +1196,7 @@ assumptions encode H1 and H9 only.
   until it commits once it has it. The snoop engine releases only a
   releasable write and holds only a holdable one, never both in one cycle,
   and holds a write at most once before its commit (``hold_once`` of the
-  snoops proof). A device write is never granted.
+  holds proof). A device write is never granted.
 * Ordering table proof. A write tracker retires once per allocation and not
   within two cycles of its allocation (a retire always follows an answer
   from the fabric, several cycles later), and comes back to the free list no
@@ -1416,7 +1411,7 @@ Not covered yet
   allocated tracker retires exactly once and every burst gets its B. We
   did not attempt these proofs in this round. The write-back rules of
   exclusive ownership are only simulated.
-* The ordering table and B proofs are bounded (depth 11 and 12).
+* The ordering table proof is bounded (depth 11).
 * The port proof assumes that a held write commits within 12 cycles of its
   hold. The commit selection proof shows this only for cycles in which the
   reserved write-back path is free, and that this path is always free at

@@ -2,8 +2,8 @@
 bresp
 
 [options]
-mode bmc
-depth 12
+mode prove
+depth 6
 timeout 420
 
 [engines]

@@ -33,3 +33,22 @@ bind iocb_formal_bresp iocb_bresp_lines_checker #(
       u_resp_rob_bresp.u_bresp_checker.g_entry[0].remaining
     })
 );
+
+bind iocb_formal_bresp iocb_bresp_chain_checker #(
+    .ID_WIDTH(ID_WIDTH),
+    .B_BURSTS(B_BURSTS)
+) u_bresp_chain_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .live(u_resp_rob_bresp.u_bresp_checker.live),
+    .older_flat(u_resp_rob_bresp.u_bresp_checker.older_flat),
+    .id_flat(u_resp_rob_bresp.u_bresp_checker.id_flat),
+    .tail({
+      u_resp_rob_bresp.g_entry[3].tail_reg,
+      u_resp_rob_bresp.g_entry[2].tail_reg,
+      u_resp_rob_bresp.g_entry[1].tail_reg,
+      u_resp_rob_bresp.g_entry[0].tail_reg
+    }),
+    .successor_valid(u_resp_rob_bresp.successor_valid),
+    .successor_flat(u_resp_rob_bresp.successor_flat)
+);

@@ -399,3 +399,91 @@ module iocb_rbeat_pipe_checker #(
   endgenerate
 
 endmodule
+
+// The B table links the waiting bursts of each ID in acceptance order. The
+// checker's age relation is a strict order on the waiting bursts, the tail
+// of an ID is its youngest burst, and every other burst links to the next
+// younger burst of its ID.
+module iocb_bresp_chain_checker #(
+    parameter ID_WIDTH = 2,
+    parameter B_BURSTS = 4
+) (
+    clk,
+    rst_n,
+    live,
+    older_flat,
+    id_flat,
+    tail,
+    successor_valid,
+    successor_flat
+);
+
+  localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [B_BURSTS-1:0] live;
+  input wire [B_BURSTS*B_BURSTS-1:0] older_flat;  // bit e*N+o: o accepted before e
+  input wire [B_BURSTS*ID_WIDTH-1:0] id_flat;
+  input wire [B_BURSTS-1:0] tail;
+  input wire [B_BURSTS-1:0] successor_valid;
+  input wire [B_BURSTS*B_INDEX_WIDTH-1:0] successor_flat;
+
+  genvar entry;
+  genvar other;
+  genvar third;
+  generate
+    for (entry = 0; entry < B_BURSTS; entry = entry + 1) begin : g_entry
+      wire [ID_WIDTH-1:0] entry_id;
+      wire [B_INDEX_WIDTH-1:0] successor;
+      wire [B_BURSTS-1:0] younger_same;  // waiting bursts of the ID accepted after this one
+      wire [B_BURSTS-1:0] between;  // younger than this one and older than its successor
+
+      assign entry_id = id_flat[entry*ID_WIDTH+:ID_WIDTH];
+      assign successor = successor_flat[entry*B_INDEX_WIDTH+:B_INDEX_WIDTH];
+
+      for (other = 0; other < B_BURSTS; other = other + 1) begin : g_other
+        assign younger_same[other] = live[other] && older_flat[other*B_BURSTS+entry] &&
+            id_flat[other*ID_WIDTH+:ID_WIDTH] == entry_id;
+        assign between[other] = younger_same[other] &&
+            older_flat[successor*B_BURSTS+other];
+
+        if (other != entry) begin : g_pair
+          older_live :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              !(live[entry] && older_flat[entry*B_BURSTS+other] && !live[other]));
+          older_one_way :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              !(older_flat[entry*B_BURSTS+other] && older_flat[other*B_BURSTS+entry]));
+          older_total :
+          assert property (@(posedge clk) disable iff (!rst_n) !(live[entry] && live[other] &&
+              !older_flat[entry*B_BURSTS+other] && !older_flat[other*B_BURSTS+entry]));
+
+          for (third = 0; third < B_BURSTS; third = third + 1) begin : g_third
+            if (third != entry && third != other) begin : g_distinct
+              older_transitive :
+              assert property (@(posedge clk) disable iff (!rst_n)
+                  !(live[entry] && older_flat[entry*B_BURSTS+other] &&
+                    older_flat[other*B_BURSTS+third] && !older_flat[entry*B_BURSTS+third]));
+            end
+          end
+        end else begin : g_self
+          older_not_self :
+          assert property (@(posedge clk) disable iff (!rst_n) !older_flat[entry*B_BURSTS+entry]);
+        end
+      end
+
+      tail_youngest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(live[entry] && tail[entry] != (younger_same == {B_BURSTS{1'b0}})));
+      successor_unless_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(live[entry] && successor_valid[entry] == tail[entry]));
+      successor_next_younger :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(live[entry] && successor_valid[entry] &&
+            (!younger_same[successor] || between != {B_BURSTS{1'b0}})));
+    end
+  endgenerate
+
+endmodule
