@@ -1118,7 +1118,10 @@ assumes. The holds proof removes the commit time rule of the port proof, so
 the commit proof does not rest on a rule that it shows itself.
 
 The ordering table proof did not close by induction or by abc pdr within
-its time, so it is a bounded proof. By our count of the RTL registers, a
+its time, so it is a bounded proof. A k-induction run at depth 4 fails its
+induction step on ``commit_in_list_order``, because the list links, stamps
+and ageing of the table entries would need helper assertions that we have
+not written. By our count of the RTL registers, a
 normal write retires at the earliest eight cycles after its allocation when
 the home answers in the cycle after the request (the entry's ask state, the
 request register, the fabric port register, the home's answer, the inbound
@@ -1293,33 +1296,24 @@ assertion. A fault whose proof still passes, or ends undecided, fails
 Results
 ~~~~~~~
 
-``make -j4 formal`` took 424 s of wall time on 8 cores shared with other
-jobs. Each proof has a time-out, 600 s for the ordering table and 420 s for
-the others, and a time-out fails it.
+``make -j4 formal`` took 436 s of wall time on 8 cores shared with other
+jobs (load average about 35). Each proof has a time-out, 600 s for the
+ordering table and 420 s for the others, and a time-out fails it.
 
-==============  ========================  ==========  ======
-Proof           Result                    Reach       Time
-==============  ========================  ==========  ======
-credits         pass                      unbounded   7 s
-snoops          time-out (known issue)    depth 14    422 s
-commit          pass                      unbounded   28 s
-order           pass                      depth 11    118 s
-bresp           pass                      depth 12    26 s
-==============  ========================  ==========  ======
+==============  ======  ==========  ======
+Proof           Result  Reach       Time
+==============  ======  ==========  ======
+credits         pass    unbounded   23 s
+snoops          pass    unbounded   325 s
+holds           pass    unbounded   43 s
+commit          pass    unbounded   123 s
+order           pass    depth 11    405 s
+bresp           pass    unbounded   49 s
+rbeat           pass    unbounded   161 s
+==============  ======  ==========  ======
 
-All eleven planted faults were caught, each by the assertion named in its
-row, in 3 s to 11 s.
-
-The snoops proof passes its base case to depth 14 and then times out in the
-induction step, so it is listed in ``dv/known_issues.list``. A shorter run
-of the same task with its depth lowered to 6 fails the induction step on
-``parked_in_time``. The answers of
-committed parked snoops leave in slot order, so a committed snoop in a high
-slot waits while snoops parked later in lower slots commit and are answered
-ahead of it. We have no helper assertion that bounds this wait, and we have
-not shown from reset whether it can pass the 24-cycle bound. Until the proof
-closes, ``hold_once`` and the other snoops properties are shown to depth 14
-only, and the commit proof assumes ``hold_once``.
+All fifteen planted faults were caught, each by the assertion named in its
+row, in 7 s to 54 s.
 
 ``iocb_ownership_checker`` states the rest of exclusive ownership on the
 whole write tracker: a granted write is busy, a write-back leaves only after
