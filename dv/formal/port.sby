@@ -19,8 +19,11 @@ full: read_slang -I . --top iocb_formal_port iocb_formal_port.sv iocb_formal_env
 prep -top iocb_formal_port
 # The holds task proves hold_once alone, without the commit time of held writes.
 holds: flatten
+holds: select -assert-min 1 c:*held_commits_in_time
 holds: chformal -assume -remove c:*held_commits_in_time
 holds: chformal -assert -remove c:* c:*hold_once %d
+holds: select -assert-none c:*held_commits_in_time
+holds: select -assert-min 1 c:*hold_once
 
 [files]
 ../../rtl/include/iocb_defs.vh
