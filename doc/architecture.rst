@@ -236,11 +236,19 @@ build, no wire load) gave 1.61 ns on the worst path against 2.22 ns.
 Device order, barriers and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The device queue has ``WRITE_TRACKERS + READ_TRACKERS`` entries. A device
-write and read allocated in one cycle are queued write first. ``dev_go`` is
-registered, and the next device access gets it in the cycle after the
-previous one completes. A device read therefore reaches its turn in cycle 3
-at the earliest and is outside the 4-cycle idle read latency.
+The device queue has ``WRITE_TRACKERS + READ_TRACKERS`` entries. Device
+allocations are registered before they enter it, which keeps the ordering
+table's allocation decision off the queue's write enables. A device write and
+read allocated in one cycle are queued write first. The head is registered,
+and the next device access gets its turn in the cycle after the previous one
+completes. An access allocated into an idle queue gets its turn two cycles
+after its allocation, so a device read reaches its turn in cycle 4 at the
+earliest and is outside the 4-cycle idle read latency.
+
+The write trackers and the read trackers each take their own copy of the
+head (``wt_go`` and ``rt_go``), because the index selects in every tracker and
+one flop would drive both units. A copy holds zero while the head belongs to
+the other side, and ``dev_go_write`` tells the sides apart.
 
 The barrier table holds ``IOCB_BARRIERS`` (4) barriers, and the ordering table
 holds a fifth barrier in its link stage while four wait for ``bar_bdone``. A
@@ -932,8 +940,8 @@ invalidate and timed-out lines read as zero. B and R leave the reorder unit on
 Device order and barriers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Device accesses are released one at a time. ``dev_go`` names the device
-tracker (write or read) that may issue once its ordering point has passed. A
+Device accesses are released one at a time. ``wt_go`` or ``rt_go`` names the
+device tracker that may issue once its ordering point has passed. A
 device write completes at its completion response (``wt_retire``), a device
 read when its data arrives (``rt_device_done``). Barriers block later writes
 through ``wt_barrier_blocked`` and finish with ``bar_bdone``.

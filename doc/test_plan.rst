@@ -541,6 +541,16 @@ Tests
        must not return data before the cycle after its COMPLETION, and reads
        of another tag with ID-based ordering and relaxed reads may pass. The
        test fails if no read was ordered behind a device write.
+   * - top_device_handover_small, _mid
+     - 96 rounds of two device accesses of different IDs, a write and a read
+       in either order, with the second sent 0 to 47 cycles after the first
+       and the COMPLETION and READ_DATA 2 to 4 cycles after the request. A
+       device allocation waits one cycle in a register before it is queued,
+       and the rounds place the second access at the head of the device
+       order in the cycle the first completes (cover points
+       ``device_write_at_head_done`` and ``device_read_at_head_done``). The
+       model checks device order, data and responses, and the test fails
+       unless all 192 accesses reach the fabric.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -869,7 +879,9 @@ counts only after the first reset has ended.
   a read tracker in WAIT, PENDING and DONE.
 
 The snoop engine checker adds a hold, a release, a mark, ``SNOOP_DEPTH``
-snoops inside and a stalled snoop response.
+snoops inside and a stalled snoop response. The maintenance unit checker adds
+a device write and a device read that reach the head of the device order in
+the cycle the previous device access completes.
 
 A cover point that no test hits yet is listed in ``dv/coverage_exclusions``
 with its reason. It is reported as KNOWN and does not fail the target, in the

@@ -19,9 +19,11 @@ module iocb_maint_atomic #(
     wt_retire_index,
     rt_device_done_valid,
     wt_barrier_blocked,
-    dev_go_valid,
     dev_go_write,
-    dev_go_index,
+    wt_go_valid,
+    wt_go_index,
+    rt_go_valid,
+    rt_go_index,
     bar_bdone_valid,
     bar_bdone_bidx
 );
@@ -56,15 +58,22 @@ module iocb_maint_atomic #(
   input wire [WT_INDEX_WIDTH-1:0] wt_retire_index;
   input wire rt_device_done_valid;
   output wire [WRITE_TRACKERS-1:0] wt_barrier_blocked;
-  output wire dev_go_valid;
   output wire dev_go_write;
-  output wire [DEV_INDEX_WIDTH-1:0] dev_go_index;
+  output wire wt_go_valid;
+  output wire [DEV_INDEX_WIDTH-1:0] wt_go_index;
+  output wire rt_go_valid;
+  output wire [DEV_INDEX_WIDTH-1:0] rt_go_index;
   output wire bar_bdone_valid;
   output wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
 
   // DEVICE ALLOCATIONS
-  wire write_device;
-  wire read_device;
+  // Device allocations are registered before they are queued, which takes
+  // the ordering table's allocation decision off the queue write enables.
+  // A device access gets its go one cycle later than it is allocated.
+  reg write_device_reg;
+  reg read_device_reg;
+  reg [WT_INDEX_WIDTH-1:0] write_index_reg;
+  reg [RT_INDEX_WIDTH-1:0] read_index_reg;
   reg [DEV_INDEX_WIDTH-1:0] write_index_wide;
   reg [DEV_INDEX_WIDTH-1:0] read_index_wide;
   reg first_valid;
@@ -72,27 +81,41 @@ module iocb_maint_atomic #(
   reg second_valid;
   reg [ENTRY_WIDTH-1:0] second_entry;
 
-  assign write_device = wt_alloc_valid && wt_alloc_rtype == IOCB_RTYPE_DEVICE;
-  assign read_device  = rt_alloc_valid && rt_alloc_rtype == IOCB_RTYPE_DEVICE;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_device_reg <= 1'b0;
+      read_device_reg  <= 1'b0;
+      write_index_reg  <= {WT_INDEX_WIDTH{1'b0}};
+      read_index_reg   <= {RT_INDEX_WIDTH{1'b0}};
+    end else begin
+      write_device_reg <= wt_alloc_valid && wt_alloc_rtype == IOCB_RTYPE_DEVICE;
+      read_device_reg  <= rt_alloc_valid && rt_alloc_rtype == IOCB_RTYPE_DEVICE;
+      write_index_reg  <= wt_alloc_index;
+      read_index_reg   <= rt_alloc_index;
+    end
+  end
 
   // A write and a read allocated in the same cycle are queued write first,
   // because an AW accepted with an AR in one cycle is the older of the two.
   always @* begin
     write_index_wide = {DEV_INDEX_WIDTH{1'b0}};
-    write_index_wide[WT_INDEX_WIDTH-1:0] = wt_alloc_index;
+    write_index_wide[WT_INDEX_WIDTH-1:0] = write_index_reg;
     read_index_wide = {DEV_INDEX_WIDTH{1'b0}};
-    read_index_wide[RT_INDEX_WIDTH-1:0] = rt_alloc_index;
+    read_index_wide[RT_INDEX_WIDTH-1:0] = read_index_reg;
 
-    first_valid = write_device || read_device;
-    first_entry = write_device ? {1'b1, write_index_wide} : {1'b0, read_index_wide};
-    second_valid = write_device && read_device;
+    first_valid = write_device_reg || read_device_reg;
+    first_entry = write_device_reg ? {1'b1, write_index_wide} : {1'b0, read_index_wide};
+    second_valid = write_device_reg && read_device_reg;
     second_entry = {1'b0, read_index_wide};
   end
 
   // DEVICE HEAD
   reg head_valid_reg;
+  reg head_valid_next;
   reg head_write_reg;
+  reg head_write_next;
   reg [DEV_INDEX_WIDTH-1:0] head_index_reg;
+  reg [DEV_INDEX_WIDTH-1:0] head_index_next;
   wire head_done;
   wire head_open;
 
@@ -173,25 +196,61 @@ module iocb_maint_atomic #(
     end
   end
 
+  always @* begin
+    head_valid_next = head_valid_reg;
+    head_write_next = head_write_reg;
+    head_index_next = head_index_reg;
+    if (load_from_queue) begin
+      head_valid_next = 1'b1;
+      {head_write_next, head_index_next} = queue_head;
+    end else if (load_incoming) begin
+      head_valid_next = 1'b1;
+      {head_write_next, head_index_next} = first_entry;
+    end else if (head_done) begin
+      head_valid_next = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       head_valid_reg <= 1'b0;
       head_write_reg <= 1'b0;
       head_index_reg <= {DEV_INDEX_WIDTH{1'b0}};
-    end else if (load_from_queue) begin
-      head_valid_reg <= 1'b1;
-      {head_write_reg, head_index_reg} <= queue_head;
-    end else if (load_incoming) begin
-      head_valid_reg <= 1'b1;
-      {head_write_reg, head_index_reg} <= first_entry;
-    end else if (head_done) begin
-      head_valid_reg <= 1'b0;
+    end else begin
+      head_valid_reg <= head_valid_next;
+      head_write_reg <= head_write_next;
+      head_index_reg <= head_index_next;
     end
   end
 
-  assign dev_go_valid = head_valid_reg;
+  // DEVICE GO
+  // The write and read trackers each get a go register of their own, so the
+  // index that selects in every tracker is not driven from one flop. A go
+  // register holds zero while the head belongs to the other side.
+  reg wt_go_valid_reg;
+  reg rt_go_valid_reg;
+  reg [DEV_INDEX_WIDTH-1:0] wt_go_index_reg;
+  reg [DEV_INDEX_WIDTH-1:0] rt_go_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wt_go_valid_reg <= 1'b0;
+      rt_go_valid_reg <= 1'b0;
+      wt_go_index_reg <= {DEV_INDEX_WIDTH{1'b0}};
+      rt_go_index_reg <= {DEV_INDEX_WIDTH{1'b0}};
+    end else begin
+      wt_go_valid_reg <= head_valid_next && head_write_next;
+      rt_go_valid_reg <= head_valid_next && !head_write_next;
+      wt_go_index_reg <= head_write_next ? head_index_next : {DEV_INDEX_WIDTH{1'b0}};
+      rt_go_index_reg <= head_write_next ? {DEV_INDEX_WIDTH{1'b0}} : head_index_next;
+    end
+  end
+
+  assign wt_go_valid  = wt_go_valid_reg;
+  assign wt_go_index  = wt_go_index_reg;
+  assign rt_go_valid  = rt_go_valid_reg;
+  assign rt_go_index  = rt_go_index_reg;
   assign dev_go_write = head_write_reg;
-  assign dev_go_index = head_index_reg;
 
   // BARRIER TABLE
   reg [BARRIERS-1:0] barrier_valid_reg;

@@ -450,9 +450,11 @@ module iocb_top #(
   wire [READ_TRACKERS-1:0] snp_mark;
 
   // DEVICE ORDER AND BARRIERS
-  wire dev_go_valid;
   wire dev_go_write;
-  wire [DEV_INDEX_WIDTH-1:0] dev_go_index;
+  wire wt_go_valid;
+  wire [DEV_INDEX_WIDTH-1:0] wt_go_index;
+  wire rt_go_valid;
+  wire [DEV_INDEX_WIDTH-1:0] rt_go_index;
   wire bar_bdone_valid;
   wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
 
@@ -833,9 +835,9 @@ module iocb_top #(
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
-      .dev_go_valid(dev_go_valid),
+      .dev_go_valid(wt_go_valid),
       .dev_go_write(dev_go_write),
-      .dev_go_index(dev_go_index),
+      .dev_go_index(wt_go_index),
       .snp_release_valid(snp_release_valid),
       .snp_release_index(snp_release_index),
       .snp_hold_valid(snp_hold_valid),
@@ -936,9 +938,9 @@ module iocb_top #(
       .m_atomic_done_ready(atomic_done_ready),
       .m_atomic_done_index(atomic_done_index),
       .m_atomic_done_resp(atomic_done_resp),
-      .dev_go_valid(dev_go_valid),
+      .dev_go_valid(rt_go_valid),
       .dev_go_write(dev_go_write),
-      .dev_go_index(dev_go_index),
+      .dev_go_index(rt_go_index),
       .cfg_home_table(cfg_home_table),
       .timeout_tick(timeout_tick),
       .rt_line_flat(rt_line_flat),
@@ -1235,9 +1237,11 @@ module iocb_top #(
       .wt_retire_index(wt_retire_index),
       .rt_device_done_valid(rt_device_done_valid),
       .wt_barrier_blocked(wt_barrier_blocked),
-      .dev_go_valid(dev_go_valid),
       .dev_go_write(dev_go_write),
-      .dev_go_index(dev_go_index),
+      .wt_go_valid(wt_go_valid),
+      .wt_go_index(wt_go_index),
+      .rt_go_valid(rt_go_valid),
+      .rt_go_index(rt_go_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx)
   );

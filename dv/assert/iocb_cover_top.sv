@@ -65,7 +65,8 @@ module iocb_cover_top #(
     input logic                                     wb_valid,
     input logic                                     wb_ready,
     input logic                                     wb_reserved,
-    input logic                                     dev_go_valid,
+    input logic                                     wt_go_valid,
+    input logic                                     rt_go_valid,
     input logic                                     dev_go_write
 );
 
@@ -87,6 +88,11 @@ module iocb_cover_top #(
   localparam [3:0] AXOP_ADD = 4'h4;
   localparam [3:0] AXOP_SWAP = 4'h5;
   localparam [3:0] AXOP_CAS = 4'h6;
+
+  // DEVICE HEAD
+  logic dev_go_valid;
+
+  assign dev_go_valid = wt_go_valid || rt_go_valid;
 
   // ENTRY STATES
   logic [3:0] write_state[WRITE_TRACKERS];

@@ -28,9 +28,17 @@ module iocb_maint_atomic_checker #(
     input logic dev_go_valid,
     input logic dev_go_write,
     input logic [DEV_INDEX_WIDTH-1:0] dev_go_index,
+    input logic wt_go_valid,
+    input logic [DEV_INDEX_WIDTH-1:0] wt_go_index,
+    input logic rt_go_valid,
+    input logic [DEV_INDEX_WIDTH-1:0] rt_go_index,
     input logic bar_bdone_valid,
     input logic [B_INDEX_WIDTH-1:0] bar_bdone_bidx,
-    input logic barrier_entry_free
+    input logic barrier_entry_free,
+    input logic device_write_staged,
+    input logic device_read_staged,
+    input logic device_head_done,
+    input logic device_queue_empty
 );
 
   // A barrier whose writes have all committed sends its bdone within this
@@ -50,6 +58,7 @@ module iocb_maint_atomic_checker #(
   } barrier_t;
 
   device_access_t device_order[$];
+  device_access_t device_staged[$];  // allocated last cycle, queued this cycle
   barrier_t barriers[$];
   int barrier_serial;
   int write_waits[WRITE_TRACKERS][$];
@@ -70,6 +79,7 @@ module iocb_maint_atomic_checker #(
 
     if (!rst_n) begin
       device_order.delete();
+      device_staged.delete();
       barriers.delete();
       barrier_serial <= 0;
       uncommitted <= '0;
@@ -93,6 +103,22 @@ module iocb_maint_atomic_checker #(
             device_order.size()
         );
 
+      device_go_sides :
+      assert (wt_go_valid == (dev_go_valid && dev_go_write) &&
+              rt_go_valid == (dev_go_valid && !dev_go_write) &&
+              wt_go_index == (dev_go_write ? dev_go_index : '0) &&
+              rt_go_index == (dev_go_write ? '0 : dev_go_index))
+      else
+        $error(
+            "%m: go registers write %0b index %0d, read %0b index %0d, head write %0b index %0d",
+            wt_go_valid,
+            wt_go_index,
+            rt_go_valid,
+            rt_go_index,
+            dev_go_write,
+            dev_go_index
+        );
+
       device_read_done_at_head :
       assert (!rt_device_done_valid || (dev_go_valid && !dev_go_write))
       else $error("%m: device read completion while no device read has dev_go");
@@ -106,15 +132,23 @@ module iocb_maint_atomic_checker #(
                   device_order[entry].index == int'(wt_retire_index)))
         else $error("%m: device write %0d completed before its turn", wt_retire_index);
       end
+      foreach (device_staged[entry]) begin
+        device_write_waits_queue :
+        assert (!(wt_retire_valid && device_staged[entry].write &&
+                  device_staged[entry].index == int'(wt_retire_index)))
+        else $error("%m: device write %0d completed before it was queued", wt_retire_index);
+      end
 
       if (head_done) begin
         void'(device_order.pop_front());
       end
+      foreach (device_staged[entry]) device_order.push_back(device_staged[entry]);
+      device_staged.delete();
       if (wt_alloc_valid && wt_alloc_rtype == RTYPE_DEVICE) begin
-        device_order.push_back('{write: 1'b1, index: int'(wt_alloc_index)});
+        device_staged.push_back('{write: 1'b1, index: int'(wt_alloc_index)});
       end
       if (rt_alloc_valid && rt_alloc_rtype == RTYPE_DEVICE) begin
-        device_order.push_back('{write: 1'b0, index: int'(rt_alloc_index)});
+        device_staged.push_back('{write: 1'b0, index: int'(rt_alloc_index)});
       end
 
       // BARRIER COMPLETION
@@ -212,6 +246,14 @@ module iocb_maint_atomic_checker #(
     end
   end
 
+  // DEVICE HANDOVER
+  // An allocation waits one cycle in its register before it is queued. These
+  // cover it reaching the head in the cycle the old head completes.
+  device_write_at_head_done : cover property (@(posedge clk)
+      rst_n && device_write_staged && device_head_done && device_queue_empty);
+  device_read_at_head_done : cover property (@(posedge clk)
+      rst_n && device_read_staged && !device_write_staged && device_head_done && device_queue_empty);
+
 endmodule
 
 bind iocb_maint_atomic iocb_maint_atomic_checker #(
@@ -241,10 +283,18 @@ bind iocb_maint_atomic iocb_maint_atomic_checker #(
     .wt_retire_index(wt_retire_index),
     .rt_device_done_valid(rt_device_done_valid),
     .wt_barrier_blocked(wt_barrier_blocked),
-    .dev_go_valid(dev_go_valid),
-    .dev_go_write(dev_go_write),
-    .dev_go_index(dev_go_index),
+    .dev_go_valid(head_valid_reg),
+    .dev_go_write(head_write_reg),
+    .dev_go_index(head_index_reg),
+    .wt_go_valid(wt_go_valid),
+    .wt_go_index(wt_go_index),
+    .rt_go_valid(rt_go_valid),
+    .rt_go_index(rt_go_index),
     .bar_bdone_valid(bar_bdone_valid),
     .bar_bdone_bidx(bar_bdone_bidx),
-    .barrier_entry_free(entry_free)
+    .barrier_entry_free(entry_free),
+    .device_write_staged(write_device_reg),
+    .device_read_staged(read_device_reg),
+    .device_head_done(head_done),
+    .device_queue_empty(queue_empty)
 );

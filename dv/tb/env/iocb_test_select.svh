@@ -77,6 +77,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "maintenance_order": begin iocb_test_maintenance_order test = new(env); return test; end
     "reset_held_snoop": begin iocb_test_reset_held_snoop test = new(env); return test; end
     "read_device_order": begin iocb_test_read_device_order test = new(env); return test; end
+    "device_handover": begin iocb_test_device_handover test = new(env); return test; end
     "atomic_cpu_writers": begin iocb_test_atomic_cpu_writers test = new(env); return test; end
     "snoop_retried": begin iocb_test_snoop_write_wait test = new(env, 0); return test; end
     "snoop_resend": begin iocb_test_snoop_write_wait test = new(env, 1); return test; end

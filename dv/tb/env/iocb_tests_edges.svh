@@ -659,3 +659,42 @@ class iocb_test_atomic_cpu_writers extends iocb_atomic_test;
              env.model.atomics_done, env.model.atomics_moved);
   endtask
 endclass
+
+// Pairs of device accesses, a write and a read in either order, the second
+// sent a little later each round. A device allocation is queued one cycle
+// after the ordering table makes it, and some round has the second access
+// reach the head of the device order in the cycle the first one completes
+// (cover points device_write_at_head_done and device_read_at_head_done). The
+// model checks device order, data and responses.
+class iocb_test_device_handover extends iocb_directed_test;
+  bit [47:0] device_base = 48'h0000_3000_0000;
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.mem_latency_min = 2;
+    env.cfg.mem_latency_max = 4;
+  endfunction
+
+  virtual task run();
+    bit [41:0] first_line = device_base >> 6;
+
+    no_backpressure();
+    env.set_region(1, device_base, device_base + 48'h3fff, IOCB_RTYPE_DEVICE);
+    env.wait_link();
+    for (int round = 0; round < 96; round++) begin
+      int gap = round % 48;
+      bit write_first = (round < 48);
+
+      env.send(line_burst(write_first, 0, first_line + 42'(round % 32), 1));
+      env.wait_cycles(gap);
+      env.send(line_burst(!write_first, 1, first_line + 42'(32 + round % 32), 1));
+      wait_quiet_bounded($sformatf("the end of round %0d", round));
+    end
+    if (env.model.device_accesses < 192)
+      env.fail($sformatf("%0d device accesses reached the fabric, expected 192", env.model.device_accesses));
+    $display("device_handover: %0d device accesses", env.model.device_accesses);
+  endtask
+endclass
