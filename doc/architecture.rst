@@ -147,6 +147,11 @@ below the frontier instead. So every stamp that is compared lies within a few
 ARs of the frontier, and the modulo compare is exact however many bursts pass
 while a write waits, including bursts that complete locally.
 
+Each splitter sends ``m_line_stamp`` from a copy of its stamp register. The
+ordering table compares the stamp in every entry, and the copy keeps that load
+off the register that feeds the read frontier and the raise of waiting AW
+stamps.
+
 Commit
 ~~~~~~
 

@@ -246,6 +246,20 @@ module iocb_axi_front_split #(
   assign s_fire = s_valid && s_ready_reg;
   assign s_packed = {s_id, s_addr, s_len, s_size, s_burst, s_user, s_stamp};
 
+  // Every stamp is raised before the queue picks, which keeps the floor
+  // compare off the path from the pop.
+  wire [QUEUE_WIDTH-1:0] s_raised;
+  wire [QUEUE_WIDTH-1:0] slot0_raised;
+  wire [QUEUE_WIDTH-1:0] slot1_raised;
+
+  assign s_raised = {s_packed[QUEUE_WIDTH-1:IOCB_STAMP_WIDTH], raised(s_stamp)};
+  assign slot0_raised = {
+    slot0_reg[QUEUE_WIDTH-1:IOCB_STAMP_WIDTH], raised(slot0_reg[IOCB_STAMP_WIDTH-1:0])
+  };
+  assign slot1_raised = {
+    slot1_reg[QUEUE_WIDTH-1:IOCB_STAMP_WIDTH], raised(slot1_reg[IOCB_STAMP_WIDTH-1:0])
+  };
+
   // An empty queue passes the input straight to the head. This keeps the first
   // line of an idle AR one cycle after its handshake.
   assign head_valid = slot0_valid_reg || s_fire;
@@ -254,25 +268,22 @@ module iocb_axi_front_split #(
   always @* begin
     slot0_valid_next = slot0_valid_reg;
     slot1_valid_next = slot1_valid_reg;
-    slot0_next = slot0_reg;
-    slot1_next = slot1_reg;
+    slot0_next = slot0_raised;
+    slot1_next = slot1_raised;
 
     if (slot0_valid_reg) begin
       if (head_pop) begin
         slot0_valid_next = slot1_valid_reg || s_fire;
-        slot0_next = slot1_valid_reg ? slot1_reg : s_packed;
+        slot0_next = slot1_valid_reg ? slot1_raised : s_raised;
         slot1_valid_next = 1'b0;
       end else if (s_fire) begin
         slot1_valid_next = 1'b1;
-        slot1_next = s_packed;
+        slot1_next = s_raised;
       end
     end else if (s_fire && !head_pop) begin
       slot0_valid_next = 1'b1;
-      slot0_next = s_packed;
+      slot0_next = s_raised;
     end
-
-    slot0_next[IOCB_STAMP_WIDTH-1:0] = raised(slot0_next[IOCB_STAMP_WIDTH-1:0]);
-    slot1_next[IOCB_STAMP_WIDTH-1:0] = raised(slot1_next[IOCB_STAMP_WIDTH-1:0]);
   end
 
   always @(posedge clk) begin
@@ -302,9 +313,12 @@ module iocb_axi_front_split #(
   wire [IOCB_AXI_BURST_WIDTH-1:0] head_burst;
   wire [IOCB_AXUSER_WIDTH-1:0] head_user;
   wire [IOCB_STAMP_WIDTH-1:0] head_stamp;
+  wire [IOCB_STAMP_WIDTH-1:0] head_raised_stamp;
   wire [IOCB_OPCODE_WIDTH-1:0] head_opcode;
 
   assign {head_id, head_addr, head_len, head_size, head_burst, head_user, head_stamp} = head_packed;
+  assign head_raised_stamp = slot0_valid_reg ? slot0_raised[IOCB_STAMP_WIDTH-1:0] :
+      s_raised[IOCB_STAMP_WIDTH-1:0];
   assign head_opcode = head_user[IOCB_AXUSER_OPCODE_LSB+:IOCB_OPCODE_WIDTH];
   assign map_addr = head_addr;
 
@@ -467,6 +481,7 @@ module iocb_axi_front_split #(
   reg [IOCB_AXI_BURST_WIDTH-1:0] burst_reg;
   reg [IOCB_AXUSER_WIDTH-1:0] user_reg;
   reg [IOCB_STAMP_WIDTH-1:0] stamp_reg;
+  reg [IOCB_STAMP_WIDTH-1:0] line_stamp_reg;  // copy of stamp_reg for m_line_stamp
   reg barrier_reg;
   reg [LINE_COUNT_WIDTH-1:0] lines_after_reg;
   reg [IOCB_LINE_OFFSET-1:0] last_high_reg;
@@ -647,7 +662,13 @@ module iocb_axi_front_split #(
       rindex_reg <= m_rrecord_index;
     end
 
-    stamp_reg <= raised(load ? head_stamp : stamp_reg);
+    stamp_reg <= load ? head_raised_stamp : raised(stamp_reg);
+
+    // The ordering table compares m_line_stamp in every entry, so it gets a
+    // register apart from the stamp of the read frontier. The copy holds
+    // through its own feedback, because synthesis would merge two registers
+    // with the same input.
+    line_stamp_reg <= load ? head_raised_stamp : raised(line_stamp_reg);
 
     if (load) begin
       id_reg <= head_id;
@@ -696,7 +717,7 @@ module iocb_axi_front_split #(
   assign m_line_rtype = rtype_reg;
   assign m_line_line = {page, line_reg};
   assign m_line_mask = byte_range(low_reg, high_reg);
-  assign m_line_stamp = stamp_reg;
+  assign m_line_stamp = line_stamp_reg;
   assign m_line_bidx = record_valid_reg ? m_burst_index : index_reg;
   assign m_line_drop = barrier_reg;
   assign m_line_offset = offset_reg;
