@@ -132,21 +132,22 @@ module iocb_maint_atomic #(
   wire queue_empty;
   wire load_from_queue;
   wire load_incoming;
-  wire push_first;
-  wire push_second;
+  wire pop;
   wire [ENTRY_WIDTH-1:0] queue_head;
   wire [POINTER_WIDTH-1:0] write_pointer_plus_one;
   wire [POINTER_WIDTH-1:0] write_pointer_plus_two;
   wire [POINTER_WIDTH-1:0] read_pointer_plus_one;
-  reg [ENTRY_WIDTH-1:0] push_low_entry;
   reg [COUNT_WIDTH-1:0] count_next;
 
   assign queue_empty = count_reg == {COUNT_WIDTH{1'b0}};
   assign queue_head = queue_reg[read_pointer_reg];
   assign load_from_queue = head_open && !queue_empty;
   assign load_incoming = head_open && queue_empty && first_valid;
-  assign push_first = first_valid && !load_incoming;
-  assign push_second = second_valid;
+
+  // Every device allocation is written to the queue, and one that goes
+  // straight to an open head is popped in the same cycle. This keeps the
+  // write enables of the queue off the head's completion.
+  assign pop = load_from_queue || load_incoming;
 
   assign write_pointer_plus_one = (write_pointer_reg == LAST_SLOT) ?
       {POINTER_WIDTH{1'b0}} : write_pointer_reg + 1'b1;
@@ -156,15 +157,14 @@ module iocb_maint_atomic #(
       {POINTER_WIDTH{1'b0}} : read_pointer_reg + 1'b1;
 
   always @* begin
-    push_low_entry = push_first ? first_entry : second_entry;
     count_next = count_reg;
-    if (push_first) begin
+    if (first_valid) begin
       count_next = count_next + 1'b1;
     end
-    if (push_second) begin
+    if (second_valid) begin
       count_next = count_next + 1'b1;
     end
-    if (load_from_queue) begin
+    if (pop) begin
       count_next = count_next - 1'b1;
     end
   end
@@ -176,22 +176,22 @@ module iocb_maint_atomic #(
       count_reg <= {COUNT_WIDTH{1'b0}};
     end else begin
       count_reg <= count_next;
-      if (push_first && push_second) begin
+      if (second_valid) begin
         write_pointer_reg <= write_pointer_plus_two;
-      end else if (push_first || push_second) begin
+      end else if (first_valid) begin
         write_pointer_reg <= write_pointer_plus_one;
       end
-      if (load_from_queue) begin
+      if (pop) begin
         read_pointer_reg <= read_pointer_plus_one;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (push_first || push_second) begin
-      queue_reg[write_pointer_reg] <= push_low_entry;
+    if (first_valid) begin
+      queue_reg[write_pointer_reg] <= first_entry;
     end
-    if (push_first && push_second) begin
+    if (second_valid) begin
       queue_reg[write_pointer_plus_one] <= second_entry;
     end
   end
