@@ -81,6 +81,12 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "snoop_retried": begin iocb_test_snoop_write_wait test = new(env, 0); return test; end
     "snoop_resend": begin iocb_test_snoop_write_wait test = new(env, 1); return test; end
     "snoop_drain": begin iocb_test_snoop_write_wait test = new(env, 2); return test; end
+    "meet_snoop_grant": begin iocb_test_meet_snoop_grant test = new(env); return test; end
+    "meet_snoop_commit": begin iocb_test_meet_snoop_commit test = new(env); return test; end
+    "meet_tracker_refill": begin iocb_test_meet_tracker_refill test = new(env); return test; end
+    "meet_retry_grant": begin iocb_test_meet_retry_grant test = new(env); return test; end
+    "meet_read_commit": begin iocb_test_meet_read_commit test = new(env); return test; end
+    "meet_device_retire": begin iocb_test_meet_device_retire test = new(env); return test; end
     default: return null;
   endcase
 endfunction

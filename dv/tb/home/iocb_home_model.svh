@@ -122,6 +122,15 @@ class home_model;
   bit          retry_next_request[bit [41:0]];  // the next first request of the line gets RETRY
   bit          credit_grant_held[bit [41:0]];   // the CREDIT_GRANT for a retry of the line waits
   int          held_credit_grants[bit [41:0]];  // home * 2 + class of a held CREDIT_GRANT
+  int          answer_at[bit [41:0]];           // answers of the line wait until this cycle
+  bit [41:0]   snoops_due[int][$];              // SNP_INVALIDATE of each line, by cycle
+  int          resend_latency = -1;             // answer delay of a resend, -1 for the normal latency
+  int          retry_next_lane[2];              // first requests of each lane still to be retried
+
+  // FILL HOLD
+  int          fill_hold_lane = -1;             // lane whose answers wait, -1 for none
+  int          fill_hold_target;                // open transactions of the lane that end the hold
+  int          fill_hold_until;
 
   function new(virtual iocb_fabric_if vif, home_config cfg);
     this.vif = vif;
@@ -264,7 +273,10 @@ class home_model;
     take_cpu_operations();
     advance_cpu_operations();
     release_reverse_grants();
+    update_fill_hold();
+    release_timed_answers();
     answer_marked_lines();
+    send_due_snoops();
     if (cfg.track_occupancy) count_open_txns();
     drive();
   endfunction
@@ -873,10 +885,15 @@ class home_model;
     end
 
     // SCHEDULE
-    if (request.allow_retry && (chance(cfg.retry_percent) || retry_next_request.exists(request.line))) begin
+    if (request.allow_retry && (chance(cfg.retry_percent) || retry_next_request.exists(request.line)
+                                || retry_next_lane[write_lane] > 0)) begin
+      if (!retry_next_request.exists(request.line) && retry_next_lane[write_lane] > 0) retry_next_lane[write_lane]--;
       retry_next_request.delete(request.line);
       request.retry = 1;
       request.due = now + home_config::pick(1, 3);
+      due_list[request.due].push_back(request);
+    end else if (!request.allow_retry && resend_latency >= 0) begin
+      request.due = now + resend_latency;
       due_list[request.due].push_back(request);
     end else if (write_lane && cfg.reverse_grants > 0) begin
       request.due = now + latency(1) + cfg.line_delay(request.line);
@@ -933,6 +950,10 @@ class home_model;
     if (!due_list.exists(now)) return;
     foreach (due_list[now][index]) begin
       home_request request = due_list[now][index];
+      if (answer_at.exists(request.line) && answer_at[request.line] > now) begin
+        due_list[now + 1].push_back(request);
+        continue;
+      end
       if (request.is_data && request.opcode != IOCB_DAT_ATOMIC) send_data_answer(request);
       else if (request.is_data) begin
         home_line entry = get_line(request.line);
@@ -1584,7 +1605,67 @@ class home_model;
   endfunction
 
   function bit answer_held(home_request request);
+    if (fill_hold_lane == int'(request.write_lane) && !request.is_data) return 1;
+    if (answer_at.exists(request.line) && (now < answer_at[request.line] || lines[request.line].snoop_queued))
+      return 1;
     return request.write_lane ? grant_held.exists(request.line) : read_held.exists(request.line);
+  endfunction
+
+  // TIMED ANSWERS AND SNOOPS
+  // A timed line keeps its answers until the given cycle. A grant of the
+  // line also waits while a snoop of it is out, as H5 requires.
+  function void answer_line_at(bit [41:0] line, int cycle);
+    answer_at[line] = cycle;
+  endfunction
+
+  function void release_timed_answers();
+    foreach (answer_at[line])
+      if (now >= answer_at[line] && lines.exists(line) && lines[line].waiting.size() > 0) mark(lines[line]);
+  endfunction
+
+  // A due snoop waits while H3 forbids it, that is while the bridge owns the
+  // line and its GRANT_ACK has not arrived, and while another snoop of the
+  // line is out.
+  function void snoop_line_at(bit [41:0] line, int cycle);
+    snoops_due[cycle].push_back(line);
+  endfunction
+
+  function void send_due_snoops();
+    bit [41:0] later[$];
+    if (!snoops_due.exists(now)) return;
+    foreach (snoops_due[now][index]) begin
+      home_line entry = get_line(snoops_due[now][index]);
+      if (entry.snoop_queued || (entry.owner == OWNER_BRIDGE && (!entry.grant_sent || entry.ack_pending)))
+        later.push_back(entry.line);
+      else
+        send_snoop(entry, IOCB_SNP_INVALIDATE);
+    end
+    snoops_due.delete(now);
+    foreach (later[index]) snoops_due[now + 1].push_back(later[index]);
+  endfunction
+
+  // FILL HOLD
+  // Answers of one lane wait until the lane has the given number of open
+  // transactions, or until the hold runs out.
+  function void start_fill_hold(int lane, int target, int cycles);
+    end_fill_hold();
+    fill_hold_lane = lane;
+    fill_hold_target = target;
+    fill_hold_until = now + cycles;
+  endfunction
+
+  function void end_fill_hold();
+    if (fill_hold_lane < 0) return;
+    fill_hold_lane = -1;
+    foreach (lines[line]) if (lines[line].waiting.size() > 0) mark(lines[line]);
+  endfunction
+
+  function void update_fill_hold();
+    int open = 0;
+    if (fill_hold_lane < 0) return;
+    foreach (txns[txn]) if (txns[txn].request != null && txns[txn].request.write_lane == fill_hold_lane
+                            && !txns[txn].request.is_data) open++;
+    if (open >= fill_hold_target || now >= fill_hold_until) end_fill_hold();
   endfunction
 
   // READ_DATA is the only data-channel answer to a read lane request.
@@ -1699,11 +1780,11 @@ class home_model;
       $display("home model: %0d injected message sets never sent", inject_queue.size());
     end
     if (snoops_out.size() > 0 || due_list.size() > 0 || reverse_batch.size() > 0 || reverse_release.size() > 0
-        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0) begin
+        || cpu_incoming.size() > 0 || credit_grant_due.size() > 0 || snoops_due.size() > 0) begin
       ok = 0;
-      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants pending",
+      $display("home model: %0d snoops, %0d answer slots, %0d reverse grants, %0d CPU operations, %0d credit grants, %0d timed snoops pending",
                snoops_out.size(), due_list.size(), reverse_batch.size() + reverse_release.size(),
-               cpu_incoming.size(), credit_grant_due.size());
+               cpu_incoming.size(), credit_grant_due.size(), snoops_due.size());
     end
     for (int home = 0; home < 16; home++) begin
       if (snp_queue[home].size() + rsp_queue[home].size() + dat_queue[home].size() > 0) begin
