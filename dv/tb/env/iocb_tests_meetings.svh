@@ -255,13 +255,22 @@ endclass
 // SNOOP AND GRANT
 // A snoop meets the grant of a write to its line, from three cycles before
 // the GRANT to eight after it, with and without an older write of the stream
-// still waiting for ownership. The home keeps H3 and H5, so a snoop aimed
-// before the GRANT_ACK waits for it, and a grant aimed before the answer of
-// an earlier snoop waits for that answer.
+// still waiting for ownership. A write with no older one commits before the
+// first snoop that H3 allows, so a third kind holds its commit back with a
+// data credit shortage, which gives a hold. The home keeps H3 and H5. A
+// snoop aimed before the GRANT_ACK waits for it, and a grant may follow a
+// snoop only after its answer, so the three offsets before the grant are
+// counted from the cycle after the answer.
 class iocb_test_meet_snoop_grant extends iocb_meeting_test;
+  localparam int ALONE = 0;
+  localparam int BEHIND = 1;
+  localparam int SHORT_OF_CREDITS = 2;
+
   int reached_alone[int];               // snoop offset from the grant, no older write
   int reached_behind[int];              // the same behind an older write
-  int first_after[2];
+  int reached_short[int];               // the same with no unreserved data credit
+  int first_after[3];
+  int answer_delay = 4;                 // snoop to answer, as measured
 
   function new(iocb_env env);
     super.new(env);
@@ -279,16 +288,17 @@ class iocb_test_meet_snoop_grant extends iocb_meeting_test;
     no_backpressure();
     env.wait_link();
     start_monitor();
-    first_after = '{NEVER, NEVER};
-    for (int older = 0; older < 2; older++) begin
+    first_after = '{NEVER, NEVER, NEVER};
+    for (int kind = ALONE; kind <= SHORT_OF_CREDITS; kind++) begin
       for (int offset = -3; offset <= 8; offset++) begin
-        snoop_case(test_line(1, 8 * round), test_line(1, 8 * round + 3), offset, older);
+        snoop_case(test_line(1, 8 * round), test_line(1, 8 * round + 3), test_line(3, 8 * round), offset, kind);
         round++;
       end
     end
 
     check_sweep("snoop_grant without an older write", reached_alone, first_after[0]);
     check_sweep("snoop_grant behind an older write", reached_behind, first_after[1]);
+    check_sweep("snoop_grant short of data credits", reached_short, first_after[2]);
   endtask
 
   // Offsets after the grant start at the first one that H3 allows.
@@ -296,21 +306,42 @@ class iocb_test_meet_snoop_grant extends iocb_meeting_test;
     int offsets[$];
     int earlier = 0;
     foreach (reached[offset]) if (offset < 0) earlier++;
-    if (earlier == 0) env.fail($sformatf("%s: no snoop came before the grant", what));
+    if (earlier < 3) env.fail($sformatf("%s: %0d offsets before the grant reached, expected 3", what, earlier));
     for (int offset = first_offset; offset <= 8; offset++) offsets.push_back(offset);
     check_reach(what, reached, offsets);
   endfunction
 
-  task snoop_case(bit [41:0] line, bit [41:0] blocker, int offset, bit older);
+  // Data credits down to the reserve, so that no write commits before a snoop
+  // holds it.
+  task drain_data_credits(bit [41:0] filler);
+    int fillers;
+    int waited = 0;
+    while (env.home.bridge_hand[HOME_CHANNEL_DAT] != env.cfg.dat_credits) begin
+      if (waited++ >= wait_limit) give_up("the return of every data credit");
+      @(negedge env.axi_vif.clk);
+    end
+    env.home.hold_credits(HOME_CHANNEL_DAT);
+    fillers = env.home.bridge_hand[HOME_CHANNEL_DAT] - env.cfg.snoop_depth;
+    for (int n = 0; n < fillers; n++) env.send(line_burst(1, 2, filler + 42'(n), 1));
+    waited = 0;
+    while (env.home.bridge_hand[HOME_CHANNEL_DAT] != env.cfg.snoop_depth) begin
+      if (waited++ >= wait_limit) give_up("the write-backs of the filler writes");
+      @(negedge env.axi_vif.clk);
+    end
+  endtask
+
+  task snoop_case(bit [41:0] line, bit [41:0] blocker, bit [41:0] filler, int offset, int kind);
     int        start = now();
     int        grant_cycle;
     int        actual;
     int        expected;
-    string     where = $sformatf("snoop_grant, older write %0d, aimed at %0d", older, offset);
+    bit        older = kind == BEHIND;
+    string     where = $sformatf("snoop_grant, kind %0d, aimed at %0d", kind, offset);
     port_event snoop;
     port_event grant;
     port_event answer;
 
+    if (kind == SHORT_OF_CREDITS) drain_data_credits(filler);
     if (older) begin
       env.home.answer_line_at(blocker, NEVER);
       env.send(line_burst(1, 1, blocker, 1));
@@ -321,24 +352,37 @@ class iocb_test_meet_snoop_grant extends iocb_meeting_test;
     wait_port(PORT_WRITE_REQUEST, line, start, $sformatf("the ownership request of line %h", line));
 
     grant_cycle = now() + 8;
+    if (offset < 0) begin
+      env.home.snoop_line_at(line, grant_cycle);
+      grant_cycle += answer_delay - offset;
+    end else begin
+      env.home.snoop_line_at(line, grant_cycle + offset);
+    end
     env.home.answer_line_at(line, grant_cycle);
-    env.home.snoop_line_at(line, grant_cycle + offset);
     wait_port(PORT_SNOOP, line, start, $sformatf("the snoop of line %h", line));
     snoop = first(PORT_SNOOP, line, start);
     wait_answer(snoop, answer);
     wait_port(PORT_GRANT, line, start, $sformatf("the grant of line %h", line));
     grant = first(PORT_GRANT, line, start);
     if (older) env.home.answer_line_at(blocker, now() + 1);
+    if (kind == SHORT_OF_CREDITS) env.home.release_credits(HOME_CHANNEL_DAT);
     wait_quiet_bounded($sformatf("the end of %s", where));
 
     // EXPECTED ANSWER
     actual = snoop.cycle - grant.cycle;
-    if (older) reached_behind[actual]++;
-    else reached_alone[actual]++;
-    if (actual > 0 && actual < first_after[older]) first_after[older] = actual;
+    answer_delay = answer.cycle - snoop.cycle;
+    case (kind)
+      ALONE: reached_alone[actual]++;
+      BEHIND: reached_behind[actual]++;
+      default: reached_short[actual]++;
+    endcase
+    if (actual > 0 && actual < first_after[kind]) first_after[kind] = actual;
     expected = (actual < 0 || !older) ? IOCB_RSP_SNOOP_INVALID : IOCB_RSP_SNOOP_RELEASED;
-    $display("snoop_grant: older write %0d, aimed at %0d, snoop at grant %0d, %s after %0d cycles", older, offset,
-             actual, answer_name(answer.opcode), answer.cycle - snoop.cycle);
+    $display("snoop_grant: kind %0d, aimed at %0d, snoop at grant %0d, %s after %0d cycles, write-back at grant %0d",
+             kind, offset, actual, answer_name(answer.opcode), answer.cycle - snoop.cycle,
+             (first(PORT_WRITE_BACK, line, start) != null) ? first(PORT_WRITE_BACK, line, start).cycle - grant.cycle : 0);
+    if (actual < 0 && grant.cycle <= answer.cycle)
+      env.fail($sformatf("%s: the home granted line %h before the answer to its snoop", where, line));
     check_answer(snoop, answer, where);
     if (actual == 0) env.fail($sformatf("%s: the home sent the snoop in the cycle of the grant", where));
     if (answer.opcode != expected)
@@ -367,6 +411,9 @@ class iocb_test_meet_snoop_grant extends iocb_meeting_test;
       if (line_back != null && line_back.cycle > snoop.cycle + SNOOP_BOUND)
         env.fail($sformatf("%s: write-back of line %h in cycle %0d, more than %0d cycles after its snoop", where, line,
                            line_back.cycle, SNOOP_BOUND));
+      if (kind == SHORT_OF_CREDITS && line_back != null && line_back.cycle <= snoop.cycle)
+        env.fail($sformatf("%s: line %h written back in cycle %0d without an unreserved data credit", where, line,
+                           line_back.cycle));
     end
   endtask
 endclass
