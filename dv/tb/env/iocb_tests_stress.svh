@@ -4,6 +4,7 @@
 // The test fails unless every write and read tracker was in use at once.
 class iocb_test_stress extends iocb_test;
   localparam int LATENCY_LIMIT = 400;
+  localparam int FILL_HOLD_CYCLES = 3000;
 
   int        bursts;
   int        depth;                     // bursts waiting in the master per channel
@@ -120,10 +121,11 @@ class iocb_test_stress extends iocb_test;
     // 380 to 400 cycles, and every read sent early in the phase is still
     // open when the first data returns. Credits come back at once, because
     // a request lane sends at most its credits per return delay.
+    env.home.end_fill_hold();
     if (writes_paused || reads_paused) begin
       cfg.credit_return_delay_max = 4;
       cfg.credit_stall_percent = 0;
-      fill_phase();
+      fill_phase(reads_paused);
     end
     if (writes_paused) begin
       cfg.mem_latency_min = LATENCY_LIMIT - 20;
@@ -136,10 +138,6 @@ class iocb_test_stress extends iocb_test;
       // drain quickly and AR never waits.
       cfg.own_latency_min = 1;
       cfg.own_latency_max = 40;
-      if (cfg.reverse_grants > 0) begin
-        cfg.reverse_grants = 0;
-        reverse_phases--;
-      end
       env.master.ar_percent = 100;
       if (phase_bursts < env.read_trackers / 2) phase_bursts = env.read_trackers / 2;
     end
@@ -152,15 +150,27 @@ class iocb_test_stress extends iocb_test;
 
   // Only a tracker with an open transaction at the home counts, so the
   // phases that fill the trackers leave out whatever keeps a line from
-  // asking or holds a tracker after its answer. A RETRY closes the
-  // transaction until the resend. Narrow bursts hold read trackers for many
-  // R beats, and a WRAP burst can visit its first line twice. Lines of the
-  // shared window and random lines of one ID meet older writes of their
-  // line, so the writes of such a phase walk through their ID's window.
-  // Barriers, slow W beats and stopped B or R hold the trackers back too.
-  function void fill_phase();
-    env.cfg.retry_percent = 0;
+  // asking or holds a tracker after its answer. Narrow bursts hold read
+  // trackers for many R beats, and a WRAP burst can visit its first line
+  // twice. Lines of the shared window and random lines of one ID meet older
+  // writes of their line, so the writes of such a phase walk through their
+  // ID's window. Barriers, slow W beats and stopped B or R hold the trackers
+  // back too.
+  //
+  // The home answers nothing on the filled lane until every tracker of that
+  // lane has an open transaction, or the hold runs out, because answers
+  // spread over its latency range free trackers before the last ones fill.
+  // A retried request stays open at the home until its resend is answered,
+  // so the filled lane also gets retries, at least one per phase.
+  function void fill_phase(bit writes);
+    env.cfg.retry_percent = home_config::pick(2, 10);
     env.cfg.retry_oldest_write = 0;
+    if (env.cfg.reverse_grants > 0) begin
+      env.cfg.reverse_grants = 0;
+      reverse_phases--;
+    end
+    env.home.retry_next_lane[writes] = 1;
+    env.home.start_fill_hold(writes, writes ? env.write_trackers : env.read_trackers, FILL_HOLD_CYCLES);
     traffic.narrow_percent = 0;
     traffic.wrap_percent = 0;
     traffic.barrier_percent = 0;
@@ -280,6 +290,7 @@ class iocb_test_stress extends iocb_test;
     cfg.mem_latency_max = 40;
     writes_paused = 0;
     reads_paused = 0;
+    env.home.end_fill_hold();
     no_backpressure();
     env.master.b_stopped = 0;
     env.master.r_stopped = 0;
