@@ -56,7 +56,11 @@ selects a test by ``+TEST`` and ``+SEED``. It contains:
   CREDIT_GRANT, exact reverse-order grants, error and poison injection per
   line, link activation, and checks of the bridge side of every credit and
   home rule (snoop credit rule, reserved credits, snoop answer bound, write-back
-  form after OWN_NODATA and OWN_DATA, retry order),
+  form after OWN_NODATA and OWN_DATA, retry order). A test can hold every
+  answer to a line until a chosen cycle, send a snoop of a line in a chosen
+  cycle, grant resends with no delay and hold the answers of one lane until
+  all its trackers are open. A timed snoop waits while H3 forbids it, and a
+  timed grant waits while a snoop of its line is out (H5),
 * two CPU caches that steal lines, so the bridge is snooped, and that act as
   ordering observers. A CPU read may keep a clean copy, which the home lists
   and removes on every change of the line, on a grant to the bridge and on
@@ -589,15 +593,17 @@ The traffic runs in phases of a random number of bursts. Each phase draws:
 * reads only, writes only or both. The second phase is one of reads only,
   with memory answering after 380 to 400 cycles, and the third one of writes
   only, with ownership after 200 to 400 cycles. Both are long enough to fill
-  the trackers.
+  the trackers. In these fill phases the home answers nothing on the filled
+  lane until every tracker of that lane has an open transaction, or for at
+  most 3,000 cycles, and it retries the first request of the phase on that
+  lane and 2% to 10% of all requests.
 
 A tracker counts towards the occupancy goal only while its transaction is
 open at the home, so the phases of reads only or writes only leave out what
 keeps a line from asking or holds a tracker after its answer:
 
 * credit delays,
-* RETRY and the retry of the oldest write, which close the transaction until
-  the resend,
+* the retry of the oldest write and reverse grant order,
 * barriers, narrow bursts (many R beats per line) and WRAP bursts (a first
   line visited twice),
 * the shared window, and backpressure or stops on AW, W, B and R.
@@ -671,6 +677,11 @@ trackers at once, and ``regress_stress_full_3003`` and
 ``regress_stress_mid_2102`` see no retry on one lane. An earlier run had 5
 atomic_random failures, which came from the reference model's expected
 poison and are fixed in the model.
+
+The fill phases then left out retries and let answers free trackers before
+the last ones filled. They now hold the filled lane's answers and retry on
+it, as described above. A retried request stays open at the home until its
+resend is answered, so retries do not lower the occupancy count.
 
 Coverage
 --------
@@ -1023,6 +1034,58 @@ test:
        write-back has arrived. A snoop of the line must be answered
        SNOOP_INVALID, and the GRANT_ACK must follow once credits come back.
        Runs at small and mid.
+   * - top_meet_snoop_grant
+     - the home sends SNP_INVALIDATE of a line from three cycles before the
+       GRANT of its write to eight after it, with and without an older
+       write of the same ID still ungranted, and with the bridge down to its
+       reserved data credits so that the write cannot commit before the
+       snoop. A snoop before the grant must
+       miss, and the grant then comes one to three cycles after the answer,
+       as H5 allows no earlier. After the grant the snoop waits for the
+       GRANT_ACK (H3), so the sweep starts at the first cycle after it. The
+       answer must be SNOOP_RELEASED behind the older write and SNOOP_INVALID
+       otherwise, within 24 cycles, and a released write must ask again and
+       be granted again before its write-back. A held write must leave its
+       write-back after the snoop and within 24 cycles of it. Runs at small
+       and mid.
+   * - top_meet_snoop_commit
+     - a granted write waits for an older write of its ID, and the older
+       one is granted so that it commits one cycle before, in or one cycle
+       after the arrival of a snoop of the younger line. The grant time is
+       corrected from the measured grant-to-write-back delay until each
+       offset is met. Hold and release are both allowed near the commit
+       (the reference model judges a release), a snoop after the younger
+       write-back must miss, a held snoop's write-back must leave within 24
+       cycles, and a released write must be granted again. Full and partial
+       younger writes, at small and mid.
+   * - top_meet_tracker_refill
+     - every write tracker waits for a grant and four more AWs are offered.
+       None may be taken, and once the first write commits and gets B the
+       first waiting AW must be taken in the cycle of that B handshake or
+       the next. The same for read trackers, read data, RLAST and AR. A
+       second round stops B or R for 30 cycles after the commit or the data.
+       Runs at small and mid, and fails (see the known issues).
+   * - top_meet_retry_grant
+     - the RETRY of one write meets the GRANT_DATA of another from two
+       cycles before to two after. Then a RETRY is followed by its
+       CREDIT_GRANT ahead of it, one or two cycles after it, and the home
+       grants the resend in the next cycle. The resend must keep its
+       transaction ID and opcode with ``allow_retry`` low, and both writes
+       must be written back once. Runs at small and mid.
+   * - top_meet_read_commit
+     - a read of a line is taken on AR one cycle before, in or one cycle
+       after the write-back of a write of that line accepted earlier, of the
+       same or another ID. The read must return the write's bytes. Then a
+       watched read waits for an older write of its ID to another line, and
+       a younger write of another ID to the read's line commits two or one
+       cycles before or after that older write (both write-backs cannot
+       share a cycle). A commit before the ordering point must be seen,
+       through one READ_ONCE sent no earlier than the ordering point. Runs
+       at small and mid.
+   * - top_meet_device_retire
+     - a device write or an atomic of ID 1 completes one cycle before, in or
+       one cycle after the commit of a relaxed write of ID 1. A younger
+       ordered write of ID 1 must commit after both. Runs at small and mid.
    * - top_error_registers
      - clean traffic through a programmed coherent region leaves every count,
        INT_STATUS and the log at zero. Then one unmapped write, further
