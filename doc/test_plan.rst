@@ -1093,6 +1093,15 @@ test:
        error, each checked in ERR_COUNT, INT_STATUS and the log, with the
        clears between them (small only).
 
+The meeting tests (``top_meet_*``) were each run once at the small build in
+a scratch copy of the testbench with one expectation or stimulus broken, and
+each failed: a snoop after the grant behind an older write expected as a
+miss, a snoop before the older commit required to be released, a resend
+required to keep ``allow_retry`` high, the home answering reads of the
+written line with its data from before the write, and the younger ordered
+write required to commit before the device answer. ``top_meet_tracker_refill``
+fails on the design itself.
+
 Formal proofs
 -------------
 
