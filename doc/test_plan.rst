@@ -1057,7 +1057,7 @@ test:
        (the reference model judges a release), a snoop after the younger
        write-back must miss, a held snoop's write-back must leave within 24
        cycles, and a released write must be granted again. Full and partial
-       younger writes, at small and mid.
+       younger writes, at small, mid and full.
    * - top_meet_tracker_refill
      - every write tracker waits for a grant and four more AWs are offered.
        None may be taken, and once the first write commits and gets B the
@@ -1071,7 +1071,7 @@ test:
        CREDIT_GRANT ahead of it, one or two cycles after it, and the home
        grants the resend in the next cycle. The resend must keep its
        transaction ID and opcode with ``allow_retry`` low, and both writes
-       must be written back once. Runs at small and mid.
+       must be written back once. Runs at small, mid and full.
    * - top_meet_read_commit
      - a read of a line is taken on AR one cycle before, in or one cycle
        after the write-back of a write of that line accepted earlier, of the
@@ -1085,7 +1085,8 @@ test:
    * - top_meet_device_retire
      - a device write or an atomic of ID 1 completes one cycle before, in or
        one cycle after the commit of a relaxed write of ID 1. A younger
-       ordered write of ID 1 must commit after both. Runs at small and mid.
+       ordered write of ID 1 must commit after both. Runs at small, mid and
+       full.
    * - top_error_registers
      - clean traffic through a programmed coherent region leaves every count,
        INT_STATUS and the log at zero. Then one unmapped write, further

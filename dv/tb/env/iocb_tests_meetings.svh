@@ -1,7 +1,3 @@
-// Two events meet at the ports in one cycle or a few cycles apart. The home
-// places its answers and snoops at chosen cycles, and every check is made on
-// the cycles seen at the ports, so the sweeps hold wherever the bridge adds
-// pipeline stages.
 typedef enum int {
   PORT_SNOOP,
   PORT_SNOOP_ANSWER,
@@ -35,6 +31,9 @@ endclass
 
 typedef port_event port_event_list[$];
 
+// The home places its answers and snoops at chosen cycles, and offsets are
+// measured between port events, so a sweep still lands where it should when
+// the bridge gains pipeline stages.
 class iocb_meeting_test extends iocb_directed_test;
   localparam int NEVER = 32'h3fff_ffff;
   localparam int SNOOP_BOUND = 24;
