@@ -686,7 +686,7 @@ this change ``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
 ``regress_stress_mid_2102`` pass, each full run with 128 of 128 write and
 256 of 256 read trackers open at once and retries on both lanes. Of the
 other stress runs of the seed list, all 40 small runs, the other five full
-runs and the mid runs 2001 to 2010 and 2101 to 2106 were run and passed,
+runs and all 22 mid runs were run and passed,
 as did ``top_stress_small``, ``_mid`` and ``_full``.
 
 Coverage
