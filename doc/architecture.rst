@@ -32,7 +32,8 @@ Units
        read pointers, commit eligibility, chain successors
    * - ``iocb_write_tracker``
      - ``iocb_write_tracker_entry``, ``iocb_write_tracker_commit``,
-       ``iocb_write_tracker_writeback``
+       ``iocb_write_tracker_writeback``, ``iocb_write_tracker_ack``,
+       ``iocb_write_tracker_select``
      - tracker state, free list, ownership requests, grants, releases, commit
        selection, write-back RAMs and merge, retire
    * - ``iocb_read_tracker``

@@ -35,4 +35,6 @@ rtl/iocb_write_tracker_entry.v
 rtl/iocb_write_tracker_report.v
 rtl/iocb_write_tracker_request.v
 rtl/iocb_write_tracker_writeback.v
+rtl/iocb_write_tracker_ack.v
+rtl/iocb_write_tracker_select.v
 rtl/iocb_top.v

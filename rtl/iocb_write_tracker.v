@@ -262,7 +262,6 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] finish;
   reg [WRITE_TRACKERS-1:0] write_back_pending_reg;  // committed, write-back not yet taken
   wire [WRITE_TRACKERS-1:0] request_send;
-  wire [WRITE_TRACKERS-1:0] ack_grant;
   wire [WRITE_TRACKERS-1:0] commit_onehot;
   wire [WRITE_TRACKERS-1:0] device_issue_onehot;
   wire [WRITE_TRACKERS-1:0] start_onehot;
@@ -339,15 +338,22 @@ module iocb_write_tracker #(
   assign s_atomic_done_ready = ~(|answer_device);
   assign retire_index = commit_valid ? commit_index : device_done_index_reg;
 
-  // ACK PICK
-  reg ack_valid_reg;
-  reg [WT_INDEX_WIDTH-1:0] ack_index_reg;
-  wire ack_free;
-  wire ack_any;
-  wire ack_load;
+  // GRANT ACKNOWLEDGEMENT
+  wire [WRITE_TRACKERS-1:0] ack_taken;
 
-  assign ack_free = ~ack_valid_reg | m_ack_ready;
-  assign ack_load = ack_free & ack_any;
+  iocb_write_tracker_ack #(
+      .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_ack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pending(ack_pending),
+      .home_flat(home_flat),
+      .taken(ack_taken),
+      .m_ack_valid(m_ack_valid),
+      .m_ack_ready(m_ack_ready),
+      .m_ack_index(m_ack_index),
+      .m_ack_home(m_ack_home)
+  );
 
   // TRACKERS
   genvar tracker;
@@ -392,8 +398,8 @@ module iocb_write_tracker #(
           .atomic_done_valid(s_atomic_done_valid & s_atomic_done_ready &
                              (s_atomic_done_index == TRACKER_INDEX)),
           .atomic_done_resp(s_atomic_done_resp),
-          .ack_taken(ack_load & ack_grant[tracker]),
-          .ack_sending(ack_valid_reg & (ack_index_reg == TRACKER_INDEX)),
+          .ack_taken(ack_taken[tracker]),
+          .ack_sending(m_ack_valid & (m_ack_index == TRACKER_INDEX)),
           .write_back_pending(write_back_pending_reg[tracker]),
           .report_grant(report_grant[tracker]),
           .report_poison_in(report_poison_in[tracker]),
@@ -498,59 +504,51 @@ module iocb_write_tracker #(
   );
 
   // START FIELDS
-  reg [WT_INDEX_WIDTH-1:0] start_index;
-  reg [LINE_ADDR_WIDTH-1:0] start_line;
-  reg [IOCB_HOME_WIDTH-1:0] start_home;
-  reg start_full;
-  reg start_poison;
-  reg [IOCB_OPCODE_WIDTH-1:0] start_atomic;
-  reg [RT_INDEX_WIDTH-1:0] start_rt_index;
-  reg [RT_INDEX_WIDTH-1:0] retire_rt_index;
-  reg [B_INDEX_WIDTH-1:0] retire_bidx;
-  reg [IOCB_AXI_RESP_WIDTH-1:0] retire_resp;
+  wire [WT_INDEX_WIDTH-1:0] start_index;
+  wire [LINE_ADDR_WIDTH-1:0] start_line;
+  wire [IOCB_HOME_WIDTH-1:0] start_home;
+  wire start_full;
+  wire start_poison;
+  wire [IOCB_OPCODE_WIDTH-1:0] start_atomic;
+  wire [RT_INDEX_WIDTH-1:0] start_rt_index;
+  wire [RT_INDEX_WIDTH-1:0] retire_rt_index;
+  wire [B_INDEX_WIDTH-1:0] retire_bidx;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] retire_resp;
+  wire [LINE_ADDR_WIDTH-1:0] commit_line;
   wire [WRITE_TRACKERS-1:0] retire_onehot;
-  integer start_select;
 
+  assign start_index = commit_valid ? commit_index : issue_index;
   assign retire_onehot = commit_onehot |
       ({{(WRITE_TRACKERS - 1) {1'b0}}, device_done_reg} << device_done_index_reg);
 
-  always @* begin
-    start_index = commit_valid ? commit_index : issue_index;
-    start_line = {LINE_ADDR_WIDTH{1'b0}};
-    start_home = {IOCB_HOME_WIDTH{1'b0}};
-    start_full = 1'b0;
-    start_poison = 1'b0;
-    start_atomic = {IOCB_OPCODE_WIDTH{1'b0}};
-    start_rt_index = {RT_INDEX_WIDTH{1'b0}};
-    retire_rt_index = {RT_INDEX_WIDTH{1'b0}};
-    retire_bidx = {B_INDEX_WIDTH{1'b0}};
-    retire_resp = {IOCB_AXI_RESP_WIDTH{1'b0}};
-    for (start_select = 0; start_select < WRITE_TRACKERS; start_select = start_select + 1) begin
-      start_line = start_line |
-          (wt_line_flat[start_select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
-           {LINE_ADDR_WIDTH{start_onehot[start_select]}});
-      start_home = start_home |
-          (home_flat[start_select*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] &
-           {IOCB_HOME_WIDTH{start_onehot[start_select]}});
-      start_full = start_full | (full[start_select] & start_onehot[start_select]);
-      start_poison = start_poison | (wb_poison[start_select] & start_onehot[start_select]);
-      start_atomic = start_atomic |
-          (atomic_flat[start_select*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH] &
-           {IOCB_OPCODE_WIDTH{start_onehot[start_select]}});
-      start_rt_index = start_rt_index |
-          (rt_index_flat[start_select*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] &
-           {RT_INDEX_WIDTH{start_onehot[start_select]}});
-      retire_rt_index = retire_rt_index |
-          (rt_index_flat[start_select*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] &
-           {RT_INDEX_WIDTH{retire_onehot[start_select]}});
-      retire_bidx = retire_bidx |
-          (bidx_flat[start_select*B_INDEX_WIDTH+:B_INDEX_WIDTH] &
-           {B_INDEX_WIDTH{retire_onehot[start_select]}});
-      retire_resp = retire_resp |
-          (resp_flat[start_select*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH] &
-           {IOCB_AXI_RESP_WIDTH{retire_onehot[start_select]}});
-    end
-  end
+  iocb_write_tracker_select #(
+      .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+      .WRITE_TRACKERS(WRITE_TRACKERS),
+      .B_INDEX_WIDTH(B_INDEX_WIDTH),
+      .RT_INDEX_WIDTH(RT_INDEX_WIDTH)
+  ) u_select (
+      .line_flat(wt_line_flat),
+      .home_flat(home_flat),
+      .full(full),
+      .wb_poison(wb_poison),
+      .atomic_flat(atomic_flat),
+      .rt_index_flat(rt_index_flat),
+      .bidx_flat(bidx_flat),
+      .resp_flat(resp_flat),
+      .start_onehot(start_onehot),
+      .commit_onehot(commit_onehot),
+      .retire_onehot(retire_onehot),
+      .start_line(start_line),
+      .start_home(start_home),
+      .start_full(start_full),
+      .start_poison(start_poison),
+      .start_atomic(start_atomic),
+      .start_rt_index(start_rt_index),
+      .retire_rt_index(retire_rt_index),
+      .retire_bidx(retire_bidx),
+      .retire_resp(retire_resp),
+      .commit_line(commit_line)
+  );
 
   // WRITE-BACK PATH
   wire grant_write_valid;
@@ -686,69 +684,6 @@ module iocb_write_tracker #(
     end
   end
 
-  // GRANT ACKNOWLEDGEMENT
-  // Round robin over trackers with a grant to acknowledge. A tracker is not
-  // freed before its acknowledgement has left this register.
-  reg [WRITE_TRACKERS-1:0] ack_above_reg;
-  reg [IOCB_HOME_WIDTH-1:0] ack_home_reg;
-  reg [IOCB_HOME_WIDTH-1:0] ack_home;
-  wire [WRITE_TRACKERS-1:0] ack_upper_grant;
-  wire [WRITE_TRACKERS-1:0] ack_lower_grant;
-  wire ack_upper_valid;
-  wire [WT_INDEX_WIDTH-1:0] ack_index;
-  integer ack_select;
-
-  iocb_priority_picker #(
-      .N(WRITE_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_ack_upper_picker (
-      .request(ack_pending & ack_above_reg),
-      .grant(ack_upper_grant),
-      .valid(ack_upper_valid)
-  );
-
-  iocb_priority_picker #(
-      .N(WRITE_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_ack_lower_picker (
-      .request(ack_pending),
-      .grant(ack_lower_grant),
-      .valid(ack_any)
-  );
-
-  assign ack_grant = ack_upper_valid ? ack_upper_grant : ack_lower_grant;
-
-  iocb_onehot_encoder #(
-      .N(WRITE_TRACKERS)
-  ) u_ack_encoder (
-      .onehot(ack_grant),
-      .index(ack_index)
-  );
-
-  always @* begin
-    ack_home = {IOCB_HOME_WIDTH{1'b0}};
-    for (ack_select = 0; ack_select < WRITE_TRACKERS; ack_select = ack_select + 1) begin
-      ack_home = ack_home | (home_flat[ack_select*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] &
-          {IOCB_HOME_WIDTH{ack_grant[ack_select]}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ack_valid_reg <= 1'b0;
-      ack_above_reg <= {WRITE_TRACKERS{1'b1}};
-      ack_index_reg <= {WT_INDEX_WIDTH{1'b0}};
-      ack_home_reg <= {IOCB_HOME_WIDTH{1'b0}};
-    end else if (ack_free) begin
-      ack_valid_reg <= ack_any;
-      if (ack_any) begin
-        ack_above_reg <= {WRITE_TRACKERS{1'b1}} << ack_index << 1;
-        ack_index_reg <= ack_index;
-        ack_home_reg <= ack_home;
-      end
-    end
-  end
-
   // ERROR REPORTS AND COUNTS
   iocb_write_tracker_report #(
       .WRITE_TRACKERS(WRITE_TRACKERS)
@@ -782,19 +717,6 @@ module iocb_write_tracker #(
       .err_counts(err_counts)
   );
 
-  // COMMIT LINE
-  reg [LINE_ADDR_WIDTH-1:0] commit_line;
-  integer commit_select;
-
-  always @* begin
-    commit_line = {LINE_ADDR_WIDTH{1'b0}};
-    for (commit_select = 0; commit_select < WRITE_TRACKERS; commit_select = commit_select + 1) begin
-      commit_line = commit_line |
-          (wt_line_flat[commit_select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
-           {LINE_ADDR_WIDTH{commit_onehot[commit_select]}});
-    end
-  end
-
   // OUTPUTS
   assign wt_free_valid = free_head_valid;
   assign wt_free_index = free_head_index;
@@ -807,8 +729,5 @@ module iocb_write_tracker #(
   assign wt_bdone_bidx = bdone_bidx_reg;
   assign wt_bdone_resp = bdone_resp_reg;
   assign wt_bdone_rt_index = bdone_rt_index_reg;
-  assign m_ack_valid = ack_valid_reg;
-  assign m_ack_index = ack_index_reg;
-  assign m_ack_home = ack_home_reg;
 
 endmodule
