@@ -171,7 +171,13 @@ its transaction ID, so that ID must not be reused earlier.
 
 The write-back path reads the ownership buffer, byte mask and grant data RAMs
 in the commit cycle and merges by the mask in the next. Device writes have no
-grant, so their bytes outside the mask are sent as zero. Held write-backs go
+grant, so their bytes outside the mask are sent as zero. The started tracker
+and the retired tracker are registered as one-hot vectors, and their fields
+(line, home, poison, burst index, response) are selected in the next cycle
+for the write-back and for ``wt_bdone``. The fields are written only at
+allocation or before the commit, so they still hold in that cycle. Only
+``wt_commit_line`` is selected in the commit cycle, from the held write and
+from the chain successor or pick, while the commit is decided. Held write-backs go
 to their own queue, so a held commit is never refused for want of normal
 queue space. Both queues drain in commit order, kept by a one-bit order FIFO.
 
@@ -240,7 +246,9 @@ Device order, barriers and errors
 The device queue has ``WRITE_TRACKERS + READ_TRACKERS`` entries. A device
 write and read allocated in one cycle are queued write first. ``dev_go`` is
 registered, and the next device access gets it in the cycle after the
-previous one completes. A device read therefore reaches its turn in cycle 3
+previous one completes. The write tracker registers ``dev_go`` once more
+before it reaches the trackers, so a device write issues one cycle later
+than a device read would. A device read therefore reaches its turn in cycle 3
 at the earliest and is outside the 4-cycle idle read latency.
 
 The barrier table holds ``IOCB_BARRIERS`` (4) barriers, and the ordering table

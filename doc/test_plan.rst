@@ -131,8 +131,10 @@ Tests
      - wt_reverse_grants_*, wt_partial_rate_*, wt_attributes_small,
        wt_same_line_retry_small, wt_poison_small, wt_timeout_small,
        wt_held_first_*, wt_decision_cycle_*, wt_chain_relaxed_small,
-       wt_reserved_bypass_small, wt_protocol_small
-     - commit rate, attributes, review cases, protocol errors
+       wt_reserved_bypass_small, wt_protocol_small, wt_device_turn_small, _mid
+     - commit rate, attributes, review cases, protocol errors, device writes
+       back to back with one-cycle completions while the registered device
+       turn still names the retired tracker
    * - write tracker atomics
      - wt_atomic_small, _mid, wt_atomic_random_small, _mid
      - every opcode and operand size, the ATOMIC message (operand bytes, zero

@@ -265,6 +265,8 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] commit_onehot;
   wire [WRITE_TRACKERS-1:0] device_issue_onehot;
   wire [WRITE_TRACKERS-1:0] start_onehot;
+  wire [WRITE_TRACKERS-1:0] held_onehot;
+  wire [WRITE_TRACKERS-1:0] next_onehot;
 
   // ALLOCATION
   wire [IOCB_HOME_WIDTH-1:0] alloc_fold;
@@ -297,13 +299,27 @@ module iocb_write_tracker #(
   assign request_launch = m_wreq_valid & m_wreq_ready;
 
   // DEVICE TURN
+  // The device queue head is registered here before it fans out to the
+  // trackers. For one cycle after a retire the register still names the
+  // retired tracker, which is no longer device_ready and so issues nothing.
+  reg device_go_reg;
+  reg [WT_INDEX_WIDTH-1:0] device_index_reg;
   wire [WT_INDEX_WIDTH-1:0] device_index;
   wire device_valid;
   wire device_launch;
 
-  assign device_index = dev_go_index[WT_INDEX_WIDTH-1:0];
-  assign device_valid = dev_go_valid & dev_go_write & ({1'b0, dev_go_index} < WRITE_LIMIT) &
-      device_ready[device_index];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      device_go_reg <= 1'b0;
+      device_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+    end else begin
+      device_go_reg <= dev_go_valid & dev_go_write & ({1'b0, dev_go_index} < WRITE_LIMIT);
+      device_index_reg <= dev_go_index[WT_INDEX_WIDTH-1:0];
+    end
+  end
+
+  assign device_index = device_index_reg;
+  assign device_valid = device_go_reg & device_ready[device_index];
   assign device_launch = m_wb_valid & m_wb_ready & m_wb_comp;
 
   // ATOMIC PICK
@@ -500,20 +516,22 @@ module iocb_write_tracker #(
       .commit_reserved(commit_reserved),
       .device_issue_valid(device_issue_valid),
       .device_issue_onehot(device_issue_onehot),
-      .start_onehot(start_onehot)
+      .start_onehot(start_onehot),
+      .held_onehot(held_onehot),
+      .next_onehot(next_onehot)
   );
 
-  // START FIELDS
+  // START AND RETIRE FIELDS
   wire [WT_INDEX_WIDTH-1:0] start_index;
-  wire [LINE_ADDR_WIDTH-1:0] start_line;
-  wire [IOCB_HOME_WIDTH-1:0] start_home;
-  wire start_full;
-  wire start_poison;
-  wire [IOCB_OPCODE_WIDTH-1:0] start_atomic;
-  wire [RT_INDEX_WIDTH-1:0] start_rt_index;
-  wire [RT_INDEX_WIDTH-1:0] retire_rt_index;
-  wire [B_INDEX_WIDTH-1:0] retire_bidx;
-  wire [IOCB_AXI_RESP_WIDTH-1:0] retire_resp;
+  wire [LINE_ADDR_WIDTH-1:0] read_line;
+  wire [IOCB_HOME_WIDTH-1:0] read_home;
+  wire read_full;
+  wire read_poison;
+  wire [IOCB_OPCODE_WIDTH-1:0] read_atomic;
+  wire [RT_INDEX_WIDTH-1:0] read_rt_index;
+  wire [RT_INDEX_WIDTH-1:0] bdone_rt_index;
+  wire [B_INDEX_WIDTH-1:0] bdone_bidx;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] bdone_resp;
   wire [LINE_ADDR_WIDTH-1:0] commit_line;
   wire [WRITE_TRACKERS-1:0] retire_onehot;
 
@@ -527,6 +545,8 @@ module iocb_write_tracker #(
       .B_INDEX_WIDTH(B_INDEX_WIDTH),
       .RT_INDEX_WIDTH(RT_INDEX_WIDTH)
   ) u_select (
+      .clk(clk),
+      .rst_n(rst_n),
       .line_flat(wt_line_flat),
       .home_flat(home_flat),
       .full(full),
@@ -536,17 +556,19 @@ module iocb_write_tracker #(
       .bidx_flat(bidx_flat),
       .resp_flat(resp_flat),
       .start_onehot(start_onehot),
-      .commit_onehot(commit_onehot),
       .retire_onehot(retire_onehot),
-      .start_line(start_line),
-      .start_home(start_home),
-      .start_full(start_full),
-      .start_poison(start_poison),
-      .start_atomic(start_atomic),
-      .start_rt_index(start_rt_index),
-      .retire_rt_index(retire_rt_index),
-      .retire_bidx(retire_bidx),
-      .retire_resp(retire_resp),
+      .held_go(commit_reserved),
+      .held_onehot(held_onehot),
+      .next_onehot(next_onehot),
+      .read_line(read_line),
+      .read_home(read_home),
+      .read_full(read_full),
+      .read_poison(read_poison),
+      .read_atomic(read_atomic),
+      .read_rt_index(read_rt_index),
+      .bdone_rt_index(bdone_rt_index),
+      .bdone_bidx(bdone_bidx),
+      .bdone_resp(bdone_resp),
       .commit_line(commit_line)
   );
 
@@ -574,14 +596,14 @@ module iocb_write_tracker #(
       .grant_write_data(s_wdat_data),
       .start_valid(commit_valid | device_issue_valid),
       .start_index(start_index),
-      .start_line(start_line),
-      .start_home(start_home),
-      .start_full(start_full),
-      .start_poison(start_poison),
-      .start_device(device_issue_valid & ~(|start_atomic)),
-      .start_atomic(start_atomic),
-      .start_rt_index(start_rt_index),
+      .start_issue(device_issue_valid),
       .start_reserved(commit_reserved),
+      .read_line(read_line),
+      .read_home(read_home),
+      .read_full(read_full),
+      .read_poison(read_poison),
+      .read_atomic(read_atomic),
+      .read_rt_index(read_rt_index),
       .normal_space(normal_space),
       .reserved_space(reserved_space),
       .m_wb_valid(m_wb_valid),
@@ -618,9 +640,6 @@ module iocb_write_tracker #(
 
   // DEVICE COMPLETION AND RETIRE
   reg retire_valid_reg;
-  reg [B_INDEX_WIDTH-1:0] bdone_bidx_reg;
-  reg [IOCB_AXI_RESP_WIDTH-1:0] bdone_resp_reg;
-  reg [RT_INDEX_WIDTH-1:0] bdone_rt_index_reg;
   wire device_answered;
   wire [WT_INDEX_WIDTH-1:0] device_answer_index;
 
@@ -673,14 +692,8 @@ module iocb_write_tracker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       retire_valid_reg <= 1'b0;
-      bdone_bidx_reg <= {B_INDEX_WIDTH{1'b0}};
-      bdone_resp_reg <= IOCB_RESP_OKAY;
-      bdone_rt_index_reg <= {RT_INDEX_WIDTH{1'b0}};
     end else begin
       retire_valid_reg <= retire_valid;
-      bdone_bidx_reg <= retire_bidx;
-      bdone_resp_reg <= retire_resp;
-      bdone_rt_index_reg <= retire_rt_index;
     end
   end
 
@@ -726,8 +739,8 @@ module iocb_write_tracker #(
   assign wt_retire_valid = retire_valid;
   assign wt_retire_index = retire_index;
   assign wt_bdone_valid = retire_valid_reg;
-  assign wt_bdone_bidx = bdone_bidx_reg;
-  assign wt_bdone_resp = bdone_resp_reg;
-  assign wt_bdone_rt_index = bdone_rt_index_reg;
+  assign wt_bdone_bidx = bdone_bidx;
+  assign wt_bdone_resp = bdone_resp;
+  assign wt_bdone_rt_index = bdone_rt_index;
 
 endmodule

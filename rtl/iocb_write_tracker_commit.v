@@ -25,7 +25,9 @@ module iocb_write_tracker_commit #(
     commit_reserved,
     device_issue_valid,
     device_issue_onehot,
-    start_onehot
+    start_onehot,
+    held_onehot,
+    next_onehot
 );
 
   `include "iocb_defs.vh"
@@ -59,6 +61,8 @@ module iocb_write_tracker_commit #(
   output wire device_issue_valid;
   output wire [WRITE_TRACKERS-1:0] device_issue_onehot;
   output wire [WRITE_TRACKERS-1:0] start_onehot;
+  output wire [WRITE_TRACKERS-1:0] held_onehot;
+  output wire [WRITE_TRACKERS-1:0] next_onehot;  // chain successor or pick, before the decision
 
   function automatic [WRITE_TRACKERS-1:0] decode;
     input [WT_INDEX_WIDTH-1:0] index;
@@ -103,7 +107,6 @@ module iocb_write_tracker_commit #(
   wire continuation_go;
   wire pick_live;
   wire pick_go;
-  wire [WRITE_TRACKERS-1:0] held_onehot;
   wire [WRITE_TRACKERS-1:0] device_onehot;
 
   assign held_onehot = decode(held_index);
@@ -127,6 +130,7 @@ module iocb_write_tracker_commit #(
   assign device_issue_valid = device_go;
   assign device_issue_onehot = device_onehot & {WRITE_TRACKERS{device_go}};
   assign start_onehot = commit_onehot | device_issue_onehot;
+  assign next_onehot = continuation_live ? continuation_onehot_reg : pick_onehot_reg;
 
   // HELD QUEUE
   // A hold on a write that commits in the same cycle is answered at once by

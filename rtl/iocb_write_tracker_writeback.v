@@ -18,14 +18,14 @@ module iocb_write_tracker_writeback #(
     grant_write_data,
     start_valid,
     start_index,
-    start_line,
-    start_home,
-    start_full,
-    start_poison,
-    start_device,
-    start_atomic,
-    start_rt_index,
+    start_issue,
     start_reserved,
+    read_line,
+    read_home,
+    read_full,
+    read_poison,
+    read_atomic,
+    read_rt_index,
     normal_space,
     reserved_space,
     m_wb_valid,
@@ -76,14 +76,14 @@ module iocb_write_tracker_writeback #(
   input wire [IOCB_LINE_WIDTH-1:0] grant_write_data;
   input wire start_valid;
   input wire [WT_INDEX_WIDTH-1:0] start_index;
-  input wire [LINE_ADDR_WIDTH-1:0] start_line;
-  input wire [IOCB_HOME_WIDTH-1:0] start_home;
-  input wire start_full;
-  input wire start_poison;
-  input wire start_device;
-  input wire [IOCB_OPCODE_WIDTH-1:0] start_atomic;  // zero for a write-back
-  input wire [RT_INDEX_WIDTH-1:0] start_rt_index;
+  input wire start_issue;  // device write or atomic
   input wire start_reserved;
+  input wire [LINE_ADDR_WIDTH-1:0] read_line;  // fields of the tracker started a cycle earlier
+  input wire [IOCB_HOME_WIDTH-1:0] read_home;
+  input wire read_full;
+  input wire read_poison;
+  input wire [IOCB_OPCODE_WIDTH-1:0] read_atomic;
+  input wire [RT_INDEX_WIDTH-1:0] read_rt_index;
   output wire normal_space;
   output wire reserved_space;
   output wire m_wb_valid;
@@ -151,13 +151,7 @@ module iocb_write_tracker_writeback #(
   // READ STAGE
   reg read_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] read_index_reg;
-  reg [LINE_ADDR_WIDTH-1:0] read_line_reg;
-  reg [IOCB_HOME_WIDTH-1:0] read_home_reg;
-  reg read_full_reg;
-  reg read_poison_reg;
-  reg read_device_reg;
-  reg [IOCB_OPCODE_WIDTH-1:0] read_atomic_reg;
-  reg [RT_INDEX_WIDTH-1:0] read_rt_index_reg;
+  reg read_issue_reg;
   reg read_reserved_reg;
 
   always @(posedge clk) begin
@@ -172,13 +166,7 @@ module iocb_write_tracker_writeback #(
 
   always @(posedge clk) begin
     read_index_reg <= start_index;
-    read_line_reg <= start_line;
-    read_home_reg <= start_home;
-    read_full_reg <= start_full;
-    read_poison_reg <= start_poison;
-    read_device_reg <= start_device;
-    read_atomic_reg <= start_atomic;
-    read_rt_index_reg <= start_rt_index;
+    read_issue_reg <= start_issue;
   end
 
   // MERGE
@@ -188,7 +176,8 @@ module iocb_write_tracker_writeback #(
   reg [IOCB_LINE_WIDTH-1:0] bit_mask;
   wire [IOCB_LINE_WIDTH-1:0] merged_data;
   wire [IOCB_FAB_OPCODE_WIDTH-1:0] read_opcode;
-  wire read_atomic;
+  wire read_is_atomic;
+  wire read_device;
   integer byte_index;
 
   always @* begin
@@ -197,11 +186,12 @@ module iocb_write_tracker_writeback #(
     end
   end
 
+  assign read_is_atomic = |read_atomic;
+  assign read_device = read_issue_reg & ~read_is_atomic;
   assign merged_data = (obuf_data & bit_mask) |
-      (grant_data & ~bit_mask & {IOCB_LINE_WIDTH{~read_device_reg & ~read_atomic}});
-  assign read_atomic = |read_atomic_reg;
-  assign read_opcode = read_atomic ? IOCB_DAT_ATOMIC :
-      read_full_reg ? IOCB_DAT_WB_FULL : IOCB_DAT_WB_PARTIAL;
+      (grant_data & ~bit_mask & {IOCB_LINE_WIDTH{~read_device & ~read_is_atomic}});
+  assign read_opcode = read_is_atomic ? IOCB_DAT_ATOMIC :
+      read_full ? IOCB_DAT_WB_FULL : IOCB_DAT_WB_PARTIAL;
 
   // OUTPUT QUEUES
   // Held write-backs have their own queue, so a held commit is never refused
@@ -223,14 +213,14 @@ module iocb_write_tracker_writeback #(
   assign read_entry = {
     read_opcode,
     read_index_reg,
-    read_home_reg,
-    read_line_reg,
+    read_home,
+    read_line,
     byte_mask,
     merged_data,
-    read_poison_reg,
-    read_device_reg,
-    read_atomic_reg,
-    read_rt_index_reg
+    read_poison,
+    read_device,
+    read_atomic,
+    read_rt_index
   };
   assign normal_push = read_valid_reg & ~read_reserved_reg;
   assign reserved_push = read_valid_reg & read_reserved_reg;

@@ -57,6 +57,8 @@ module iocb_formal_commit #(
   wire device_issue_valid;
   wire [WRITE_TRACKERS-1:0] device_issue_onehot;
   wire [WRITE_TRACKERS-1:0] start_onehot;
+  wire [WRITE_TRACKERS-1:0] held_onehot;
+  wire [WRITE_TRACKERS-1:0] next_onehot;
 
   // UNIT
   iocb_write_tracker_commit #(
@@ -85,7 +87,9 @@ module iocb_formal_commit #(
       .commit_reserved(commit_reserved),
       .device_issue_valid(device_issue_valid),
       .device_issue_onehot(device_issue_onehot),
-      .start_onehot(start_onehot)
+      .start_onehot(start_onehot),
+      .held_onehot(held_onehot),
+      .next_onehot(next_onehot)
   );
 
 endmodule

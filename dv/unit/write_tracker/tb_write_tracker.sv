@@ -402,6 +402,9 @@ module tb_write_tracker #(
 
   // stimulus
   int commits_seen;
+  int device_retires;
+  int device_retire_cycle;
+  int device_turn_gap;  // fewest cycles from a device retire to the next device write-back
   int held_commits;
   int releases;
   int decision_cycle_commits;
@@ -1119,6 +1122,9 @@ module tb_write_tracker #(
         if (!legal_commit(index)) fail($sformatf("device write %0d sent ahead of its order", index));
         if (aw_poison_of[index]) expect_error(IOCB_ERR_POISON_OUT, index);
         phase[index] = PH_DEV_SENT;
+        if (device_retire_cycle >= 0 &&
+            (device_turn_gap < 0 || cycle - device_retire_cycle < device_turn_gap))
+          device_turn_gap = cycle - device_retire_cycle;
         waiting[index] = 1;
         wait_ticks[index] = 0;
         begin
@@ -1150,6 +1156,8 @@ module tb_write_tracker #(
         if (device_queue.size() == 0 || device_queue[0] != index)
           fail($sformatf("device retire %0d out of order", index));
         else void'(device_queue.pop_front());
+        device_retires++;
+        device_retire_cycle = cycle;
       end
       expect_bdone.push_back('{bidx: bidx_of[index], resp: resp_of[index], cycle: cycle,
                                atomic: atomic_of[index] != 0, rt_index: rt_index_of[index]});
@@ -1441,6 +1449,9 @@ module tb_write_tracker #(
     serial = 0;
     lines_total = 0;
     lines_done = 0;
+    device_retires = 0;
+    device_retire_cycle = -1;
+    device_turn_gap = -1;
     credits = DATA_CREDITS;
     holds_outstanding = 0;
     running = 0;

@@ -482,6 +482,25 @@ task automatic test_atomic_random();
   if (atomics_done == 0) fail("no atomic completed");
 endtask
 
+// Device writes back to back with one-cycle completions. The go of the next
+// device write can reach the trackers only a cycle after the retire, while the
+// registered go still names the retired tracker, which must not be sent again.
+task automatic test_device_turn();
+  int count = 3 * N;
+  latency_min = 1;
+  latency_max = 1;
+  completion_error_pct = 20;
+  for (int number = 0; number < count; number++) begin
+    line_item_t item = make_line(number % 2, LINE_POOL + number, number % 3 == 2 ? 1 : 0);
+    item.rtype = IOCB_RTYPE_DEVICE;
+    pending_lines.push_back(item);
+  end
+  run_until_idle(50000);
+  $display("device writes %0d retired, fewest cycles from a retire to the next device write-back %0d",
+           device_retires, device_turn_gap);
+  if (device_retires != count) fail($sformatf("%0d of %0d device writes retired", device_retires, count));
+endtask
+
 task automatic run_test();
   case (test)
     "smoke": test_smoke();
@@ -499,6 +518,7 @@ task automatic run_test();
     "protocol": test_protocol();
     "atomic": test_atomic();
     "atomic_random": test_atomic_random();
+    "device_turn": test_device_turn();
     default: fail($sformatf("unknown test %s", test));
   endcase
 endtask
