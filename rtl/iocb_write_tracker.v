@@ -267,6 +267,7 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] start_onehot;
   wire [WRITE_TRACKERS-1:0] held_onehot;
   wire [WRITE_TRACKERS-1:0] next_onehot;
+  wire [WT_INDEX_WIDTH-1:0] start_index;
 
   // ALLOCATION
   wire [IOCB_HOME_WIDTH-1:0] alloc_fold;
@@ -352,7 +353,7 @@ module iocb_write_tracker #(
 
   assign retire_valid = commit_valid | device_done_reg;
   assign s_atomic_done_ready = ~(|answer_device);
-  assign retire_index = commit_valid ? commit_index : device_done_index_reg;
+  assign retire_index = device_done_reg ? device_done_index_reg : commit_index;
 
   // GRANT ACKNOWLEDGEMENT
   wire [WRITE_TRACKERS-1:0] ack_taken;
@@ -518,11 +519,11 @@ module iocb_write_tracker #(
       .device_issue_onehot(device_issue_onehot),
       .start_onehot(start_onehot),
       .held_onehot(held_onehot),
-      .next_onehot(next_onehot)
+      .next_onehot(next_onehot),
+      .start_index(start_index)
   );
 
   // START AND RETIRE FIELDS
-  wire [WT_INDEX_WIDTH-1:0] start_index;
   wire [LINE_ADDR_WIDTH-1:0] read_line;
   wire [IOCB_HOME_WIDTH-1:0] read_home;
   wire read_full;
@@ -535,7 +536,6 @@ module iocb_write_tracker #(
   wire [LINE_ADDR_WIDTH-1:0] commit_line;
   wire [WRITE_TRACKERS-1:0] retire_onehot;
 
-  assign start_index = commit_valid ? commit_index : issue_index;
   assign retire_onehot = commit_onehot |
       ({{(WRITE_TRACKERS - 1) {1'b0}}, device_done_reg} << device_done_index_reg);
 

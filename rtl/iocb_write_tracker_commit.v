@@ -27,7 +27,8 @@ module iocb_write_tracker_commit #(
     device_issue_onehot,
     start_onehot,
     held_onehot,
-    next_onehot
+    next_onehot,
+    start_index
 );
 
   `include "iocb_defs.vh"
@@ -63,6 +64,7 @@ module iocb_write_tracker_commit #(
   output wire [WRITE_TRACKERS-1:0] start_onehot;
   output wire [WRITE_TRACKERS-1:0] held_onehot;
   output wire [WRITE_TRACKERS-1:0] next_onehot;  // chain successor or pick, before the decision
+  output wire [WT_INDEX_WIDTH-1:0] start_index;
 
   function automatic [WRITE_TRACKERS-1:0] decode;
     input [WT_INDEX_WIDTH-1:0] index;
@@ -108,6 +110,7 @@ module iocb_write_tracker_commit #(
   wire pick_live;
   wire pick_go;
   wire [WRITE_TRACKERS-1:0] device_onehot;
+  wire [WT_INDEX_WIDTH-1:0] next_index;
 
   assign held_onehot = decode(held_index);
   assign device_onehot = decode(device_index);
@@ -122,8 +125,11 @@ module iocb_write_tracker_commit #(
 
   assign commit_valid = held_go | continuation_go | pick_go;
   assign commit_reserved = held_go;
-  assign commit_index = held_go ? held_index :
-      continuation_go ? continuation_index_reg : pick_index_reg;
+  // The indices are chosen by the candidates alone and are valid only with
+  // their commit or start, which keeps the decision off the RAM addresses.
+  assign next_index = continuation_live ? continuation_index_reg : pick_index_reg;
+  assign commit_index = held_go ? held_index : next_index;
+  assign start_index = held_go ? held_index : device_valid ? device_index : next_index;
   assign commit_onehot = held_go ? held_onehot :
       continuation_go ? continuation_onehot_reg :
       pick_go ? pick_onehot_reg : {WRITE_TRACKERS{1'b0}};

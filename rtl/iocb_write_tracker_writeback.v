@@ -102,6 +102,8 @@ module iocb_write_tracker_writeback #(
   input wire [IOCB_CREDIT_WIDTH-1:0] m_wb_credits;
 
   // RAMS
+  // The RAMs are read in every cycle, and the read stage uses the data only
+  // after a start. This keeps the commit decision off the read enables.
   wire [IOCB_LINE_WIDTH-1:0] obuf_data;
   wire [IOCB_LINE_BYTES-1:0] byte_mask;
   wire [IOCB_LINE_WIDTH-1:0] grant_data;
@@ -115,7 +117,7 @@ module iocb_write_tracker_writeback #(
       .wr_addr(obuf_write_index),
       .wr_data(obuf_write_data),
       .wr_mask(obuf_write_mask),
-      .rd_en(start_valid),
+      .rd_en(1'b1),
       .rd_addr(start_index),
       .rd_data(obuf_data)
   );
@@ -129,7 +131,7 @@ module iocb_write_tracker_writeback #(
       .wr_addr(line_done_index),
       .wr_data(line_done_mask),
       .wr_mask({IOCB_LINE_BYTES{1'b1}}),
-      .rd_en(start_valid),
+      .rd_en(1'b1),
       .rd_addr(start_index),
       .rd_data(byte_mask)
   );
@@ -143,7 +145,7 @@ module iocb_write_tracker_writeback #(
       .wr_addr(grant_write_index),
       .wr_data(grant_write_data),
       .wr_mask({IOCB_LINE_WIDTH{1'b1}}),
-      .rd_en(start_valid),
+      .rd_en(1'b1),
       .rd_addr(start_index),
       .rd_data(grant_data)
   );

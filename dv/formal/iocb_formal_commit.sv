@@ -59,6 +59,7 @@ module iocb_formal_commit #(
   wire [WRITE_TRACKERS-1:0] start_onehot;
   wire [WRITE_TRACKERS-1:0] held_onehot;
   wire [WRITE_TRACKERS-1:0] next_onehot;
+  wire [WT_INDEX_WIDTH-1:0] start_index;
 
   // UNIT
   iocb_write_tracker_commit #(
@@ -89,7 +90,8 @@ module iocb_formal_commit #(
       .device_issue_onehot(device_issue_onehot),
       .start_onehot(start_onehot),
       .held_onehot(held_onehot),
-      .next_onehot(next_onehot)
+      .next_onehot(next_onehot),
+      .start_index(start_index)
   );
 
 endmodule
