@@ -524,6 +524,7 @@ module iocb_write_tracker #(
   );
 
   // START AND RETIRE FIELDS
+  wire [WT_INDEX_WIDTH-1:0] read_index;
   wire [LINE_ADDR_WIDTH-1:0] read_line;
   wire [IOCB_HOME_WIDTH-1:0] read_home;
   wire read_full;
@@ -560,6 +561,7 @@ module iocb_write_tracker #(
       .held_go(commit_reserved),
       .held_onehot(held_onehot),
       .next_onehot(next_onehot),
+      .read_index(read_index),
       .read_line(read_line),
       .read_home(read_home),
       .read_full(read_full),
@@ -598,6 +600,7 @@ module iocb_write_tracker #(
       .start_index(start_index),
       .start_issue(device_issue_valid),
       .start_reserved(commit_reserved),
+      .read_index(read_index),
       .read_line(read_line),
       .read_home(read_home),
       .read_full(read_full),

@@ -20,6 +20,7 @@ module iocb_write_tracker_select #(
     held_go,
     held_onehot,
     next_onehot,
+    read_index,
     read_line,
     read_home,
     read_full,
@@ -33,6 +34,8 @@ module iocb_write_tracker_select #(
 );
 
   `include "iocb_defs.vh"
+
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
 
   input wire clk;
   input wire rst_n;
@@ -49,6 +52,7 @@ module iocb_write_tracker_select #(
   input wire held_go;
   input wire [WRITE_TRACKERS-1:0] held_onehot;
   input wire [WRITE_TRACKERS-1:0] next_onehot;  // chain successor or pick
+  output wire [WT_INDEX_WIDTH-1:0] read_index;
   output reg [LINE_ADDR_WIDTH-1:0] read_line;
   output reg [IOCB_HOME_WIDTH-1:0] read_home;
   output reg read_full;
@@ -80,7 +84,16 @@ module iocb_write_tracker_select #(
   end
 
   // START FIELDS
+  // The index is encoded again here, because the start index net already
+  // carries the read addresses of every RAM macro.
   integer start_select;
+
+  iocb_onehot_encoder #(
+      .N(WRITE_TRACKERS)
+  ) u_read_encoder (
+      .onehot(start_onehot_reg),
+      .index(read_index)
+  );
 
   always @* begin
     read_line = {LINE_ADDR_WIDTH{1'b0}};

@@ -20,6 +20,7 @@ module iocb_write_tracker_writeback #(
     start_index,
     start_issue,
     start_reserved,
+    read_index,
     read_line,
     read_home,
     read_full,
@@ -78,7 +79,8 @@ module iocb_write_tracker_writeback #(
   input wire [WT_INDEX_WIDTH-1:0] start_index;
   input wire start_issue;  // device write or atomic
   input wire start_reserved;
-  input wire [LINE_ADDR_WIDTH-1:0] read_line;  // fields of the tracker started a cycle earlier
+  input wire [WT_INDEX_WIDTH-1:0] read_index;  // tracker started a cycle earlier, and its fields
+  input wire [LINE_ADDR_WIDTH-1:0] read_line;
   input wire [IOCB_HOME_WIDTH-1:0] read_home;
   input wire read_full;
   input wire read_poison;
@@ -152,7 +154,6 @@ module iocb_write_tracker_writeback #(
 
   // READ STAGE
   reg read_valid_reg;
-  reg [WT_INDEX_WIDTH-1:0] read_index_reg;
   reg read_issue_reg;
   reg read_reserved_reg;
 
@@ -167,7 +168,6 @@ module iocb_write_tracker_writeback #(
   end
 
   always @(posedge clk) begin
-    read_index_reg <= start_index;
     read_issue_reg <= start_issue;
   end
 
@@ -214,7 +214,7 @@ module iocb_write_tracker_writeback #(
 
   assign read_entry = {
     read_opcode,
-    read_index_reg,
+    read_index,
     read_home,
     read_line,
     byte_mask,
