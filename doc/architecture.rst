@@ -171,10 +171,11 @@ its transaction ID, so that ID must not be reused earlier.
 
 The write-back path reads the ownership buffer, byte mask and grant data RAMs
 in the commit cycle and merges by the mask in the next. Device writes have no
-grant, so their bytes outside the mask are sent as zero. The started tracker
-and the retired tracker are registered as one-hot vectors, and their fields
-(line, home, poison, burst index, response) are selected in the next cycle
-for the write-back and for ``wt_bdone``. The fields are written only at
+grant, so their bytes outside the mask are sent as zero. The RAMs are read in
+every cycle, so the commit decision reaches only their read addresses. The
+started tracker and the retired tracker are registered as one-hot vectors,
+and their index and fields (line, home, poison, burst index, response) are
+selected in the next cycle for the write-back and for ``wt_bdone``. The fields are written only at
 allocation or before the commit, so they still hold in that cycle. Only
 ``wt_commit_line`` is selected in the commit cycle, from the held write and
 from the chain successor or pick, while the commit is decided. Held write-backs go
@@ -608,6 +609,41 @@ Two paths are short of the aim:
   no allocation bypass, so the pick starts at registers. The bypass still
   serves ``rt_alloc``. The worst path now starts at the AR splitter
   (``m_line_stamp``) and still ends at the mask RAM read register.
+
+The write tracker was also synthesized alone with
+``make synth-unit-mid-write_tracker`` and ``make synth-unit-full-write_tracker``.
+Every port of the unit then carries the 600 ps budget, so the worst paths
+below start at ports that are registers in the other units. Before the
+changes, ``dev_go_index`` ran through the device ready select, the commit
+choice and the line select over every tracker into ``wt_commit_line``. The
+device turn is now registered at the unit input, the commit line is chosen
+from two candidates selected ahead of the decision, and the started and
+retired trackers are registered before their fields are selected.
+
+.. list-table:: Write tracker alone, slow corner, before placement
+   :header-rows: 1
+   :widths: 22 12 40 12
+
+   * - Build and RTL
+     - Cells
+     - Worst path (start to end)
+     - Slack (ps)
+   * - mid, before
+     - 39,101
+     - ``dev_go_index[1]`` to ``wt_commit_line[17]``
+     - +339.4
+   * - mid, now
+     - 40,475
+     - ``m_wb_credits[3]`` to ``wt_retire_valid``
+     - +546.3
+   * - full, before
+     - 115,901
+     - ``dev_go_index[0]`` to ``wt_commit_line[11]``
+     - -27.4
+   * - full, now
+     - 124,793
+     - ``wt_may_commit[111]`` to ``wt_retire_valid``
+     - +365.8
 
 Line data is kept in macros wherever a RAM holds it. The write-back queues
 (3 entries each), the R output FIFO (3 entries) and the W and R skid buffers
