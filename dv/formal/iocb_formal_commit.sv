@@ -57,6 +57,9 @@ module iocb_formal_commit #(
   wire device_issue_valid;
   wire [WRITE_TRACKERS-1:0] device_issue_onehot;
   wire [WRITE_TRACKERS-1:0] start_onehot;
+  wire [WRITE_TRACKERS-1:0] held_onehot;
+  wire [WRITE_TRACKERS-1:0] next_onehot;
+  wire [WT_INDEX_WIDTH-1:0] start_index;
 
   // UNIT
   iocb_write_tracker_commit #(
@@ -85,7 +88,10 @@ module iocb_formal_commit #(
       .commit_reserved(commit_reserved),
       .device_issue_valid(device_issue_valid),
       .device_issue_onehot(device_issue_onehot),
-      .start_onehot(start_onehot)
+      .start_onehot(start_onehot),
+      .held_onehot(held_onehot),
+      .next_onehot(next_onehot),
+      .start_index(start_index)
   );
 
 endmodule
