@@ -31,8 +31,9 @@ export VERILOG_TOP_PARAMS = $(call unit_parameter,DATA_WIDTH,$(call build_parame
 # Yosys's own Verilog front end gives instances with the same parameters one
 # module, so a kept tracker entry is mapped once. The slang front end gave
 # every instance a module of its own, several hundred ABC runs at the full
-# build.
+# build. Without the renaming script no parameterized module is kept.
 export SYNTH_HDL_FRONTEND =
+export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/name_modules.tcl
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
