@@ -18,10 +18,12 @@ stat=$(ls "$work"/reports/asap7/$nickname/base/synth_stat.txt)
     END { print (total != "" ? total : flat), "cells" }' "$stat"
   grep -E 'Chip area for top module' "$stat" || grep -E "Chip area for module '.$design'" "$stat"
   echo "== CELLS BY UNIT"
-  awk -v design="$design" -f "$(dirname "$0")"/unit_cells.awk "$stat"
+  awk -v design="$design" -f "$(dirname "$0")"/unit_cells.awk "$stat" "$results"/1_2_yosys.v
   echo "== MACROS"
-  awk '/^=== design hierarchy ===/ { found = 1 } found && $3 ~ /^fakeregfile/ { print $1, $3; macros = 1 }
-    END { if (!macros) print "none" }' "$stat"
+  awk -v design="$design" '/^=== design hierarchy ===/ { hierarchy = 1; delete count; next }
+    /^=== / { module = $2; next }
+    $1 ~ /^[0-9]+$/ && $NF ~ /^fakeregfile/ && (hierarchy || module == design) { count[$NF] = $1 }
+    END { for (macro in count) { print count[macro], macro; found = 1 } if (!found) print "none" }' "$stat"
 } > "$report"
 
 DESIGN=$design RESET_UNTIMED=1 NETLIST=$results/1_2_yosys.v SDC_FILE=$(dirname "$0")/iocb_top.sdc \
