@@ -15,9 +15,12 @@ puts "== WORST SLACK"
 report_worst_slack -max -digits 1
 
 # ENDPOINTS BY UNIT
-# Flops that Yosys left without a hierarchical name are kept together.
+# Flops that Yosys left without a hierarchical name are kept together. The
+# register-file macros are no registers to OpenSTA, so their inputs are added.
+set macro_inputs [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ fakeregfile*"] \
+  -filter "direction == input"]
 set units [dict create]
-foreach pin [all_registers -data_pins] {
+foreach pin [concat [all_registers -data_pins] $macro_inputs] {
   set unit [lindex [split [get_full_name $pin] ./] 0]
   if {![string match u_* $unit]} {
     set unit unnamed
