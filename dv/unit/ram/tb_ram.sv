@@ -2,20 +2,20 @@ module tb_ram;
 
   logic clk;
   logic start;
-  logic [5:0] done;
-  int errors[6];
+  logic [7:0] done;
+  int errors[8];
 
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
   end
 
-  // Flop array, one deep macro, deep macros across columns, banks of deep
-  // macros, shallow macros with unused rows, and a width that leaves part of
-  // a column unused.
+  // Flop array, a small array in one shallow macro, one full shallow macro,
+  // one deep macro, deep macros across columns, banks of deep macros, shallow
+  // macros with unused rows, and a width that leaves part of a column unused.
   tb_ram_shape #(
-      .WIDTH(64),
-      .DEPTH(64)
+      .WIDTH(32),
+      .DEPTH(6)
   ) u_flops (
       .clk   (clk),
       .start (start),
@@ -25,8 +25,8 @@ module tb_ram;
 
   tb_ram_shape #(
       .WIDTH(64),
-      .DEPTH(128)
-  ) u_single_macro (
+      .DEPTH(16)
+  ) u_small_array (
       .clk   (clk),
       .start (start),
       .done  (done[1]),
@@ -34,9 +34,9 @@ module tb_ram;
   );
 
   tb_ram_shape #(
-      .WIDTH(512),
-      .DEPTH(128)
-  ) u_line_rows (
+      .WIDTH(64),
+      .DEPTH(64)
+  ) u_full_shallow (
       .clk   (clk),
       .start (start),
       .done  (done[2]),
@@ -44,9 +44,9 @@ module tb_ram;
   );
 
   tb_ram_shape #(
-      .WIDTH(128),
-      .DEPTH(1024)
-  ) u_banks (
+      .WIDTH(64),
+      .DEPTH(128)
+  ) u_single_macro (
       .clk   (clk),
       .start (start),
       .done  (done[3]),
@@ -55,12 +55,32 @@ module tb_ram;
 
   tb_ram_shape #(
       .WIDTH(512),
-      .DEPTH(16)
-  ) u_shallow (
+      .DEPTH(128)
+  ) u_line_rows (
       .clk   (clk),
       .start (start),
       .done  (done[4]),
       .errors(errors[4])
+  );
+
+  tb_ram_shape #(
+      .WIDTH(128),
+      .DEPTH(1024)
+  ) u_banks (
+      .clk   (clk),
+      .start (start),
+      .done  (done[5]),
+      .errors(errors[5])
+  );
+
+  tb_ram_shape #(
+      .WIDTH(512),
+      .DEPTH(16)
+  ) u_shallow (
+      .clk   (clk),
+      .start (start),
+      .done  (done[6]),
+      .errors(errors[6])
   );
 
   tb_ram_shape #(
@@ -69,8 +89,8 @@ module tb_ram;
   ) u_odd (
       .clk   (clk),
       .start (start),
-      .done  (done[5]),
-      .errors(errors[5])
+      .done  (done[7]),
+      .errors(errors[7])
   );
 
   initial begin

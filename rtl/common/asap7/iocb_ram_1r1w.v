@@ -17,9 +17,13 @@ module iocb_ram_1r1w #(
     output wire [      WIDTH-1:0] rd_data
 );
 
-  // The flow refuses arrays over this size, and an array of exactly this size
-  // fills one 64x64 macro, so only smaller ones stay in flops.
+  // The flow refuses flop arrays of this size and above.
   localparam FLOP_LIMIT_BITS = 4096;
+
+  // With its write enables and read mux a flop array takes about 0.85 um2 a
+  // bit, so from 256 bits a tile (229 um2 for 64x64, 275 um2 for 128x64) is
+  // smaller. Only arrays below that stay in flops.
+  localparam TILE_EQUIVALENT_BITS = 256;
 
   localparam MACRO_WIDTH = 64;
   localparam SHALLOW_DEPTH = 64;
@@ -31,9 +35,12 @@ module iocb_ram_1r1w #(
   localparam BANK_WIDTH = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam TILED_WIDTH = COLUMNS * MACRO_WIDTH;
   localparam TILED_INDEX_WIDTH = ROW_WIDTH + BANK_WIDTH;
+  localparam ARRAY_BITS = WIDTH * DEPTH;
+  localparam FLOP_ARRAY = (ARRAY_BITS < FLOP_LIMIT_BITS) &&
+      (ARRAY_BITS < COLUMNS * BANKS * TILE_EQUIVALENT_BITS);
 
   generate
-    if (WIDTH * DEPTH < FLOP_LIMIT_BITS) begin : g_flops
+    if (FLOP_ARRAY) begin : g_flops
 
       reg     [WIDTH-1:0] memory_reg  [0:DEPTH-1];
       reg     [WIDTH-1:0] rd_data_reg;
