@@ -326,29 +326,34 @@ RAMs
 
 Every RAM goes through ``iocb_ram_1r1w``. Read data is valid only in the cycle
 after ``rd_en``, a read and write of one row in one cycle return the old data,
-and a mask bit of 1 writes. For synthesis, an array of less than 4,096 bits
-stays in flops. One of 4,096 bits or more is tiled from ``fakeregfile_64x64`` when it is at
-most 64 rows deep, otherwise from ``fakeregfile_128x64``, with banks chosen by
-the upper address bits and a registered bank select. The macros register
-their read data, so only the bank select mux follows them.
+and a mask bit of 1 writes. For synthesis, an array stays in flops only when
+it has fewer than 4,096 bits and fewer than 256 bits for each macro it would
+take. With its write enables and read mux a flop array takes about 0.85 um\ :sup:`2`
+a bit, against 229 um\ :sup:`2` for a 64x64 macro, so a larger array is
+cheaper in macros. It is tiled from ``fakeregfile_64x64`` when it is at most
+64 rows deep, otherwise from ``fakeregfile_128x64``, with banks chosen by the
+upper address bits and a registered bank select. The macros register their
+read data (218 ps after the clock at the slow corner), so only the bank
+select mux follows them.
 
-==================  ==========================  ========  =========  ===========
-RAM                 Width x depth               small     mid        full
-==================  ==========================  ========  =========  ===========
-ownership buffer    512 x ``WRITE_TRACKERS``    flops     8 x 64x64  8 x 128x64
-byte masks          64 x ``WRITE_TRACKERS``     flops     flops      1 x 128x64
-grant data          512 x ``WRITE_TRACKERS``    flops     8 x 64x64  8 x 128x64
-read request masks  64 x ``READ_TRACKERS``      flops     flops      2 x 128x64
-read data           ``DATA_WIDTH`` x            8 banks,  4 banks,   1 bank,
-                    ``READ_TRACKERS``, one      flops     flops      16 x 128x64
+==================  ==========================  ==========  ==========  ===========
+RAM                 Width x depth               small       mid         full
+==================  ==========================  ==========  ==========  ===========
+ownership buffer    512 x ``WRITE_TRACKERS``    8 x 64x64   8 x 64x64   8 x 128x64
+byte masks          64 x ``WRITE_TRACKERS``     1 x 64x64   1 x 64x64   1 x 128x64
+grant data          512 x ``WRITE_TRACKERS``    8 x 64x64   8 x 64x64   8 x 128x64
+read request masks  64 x ``READ_TRACKERS``      1 x 64x64   1 x 64x64   2 x 128x64
+read data           ``DATA_WIDTH`` x            8 banks,    4 banks,    1 bank,
+                    ``READ_TRACKERS``, one      8 x 64x64   8 x 64x64   16 x 128x64
                     bank per AXI beat of a
                     line
-R burst fields      (``ID_WIDTH`` + 27) x       flops     flops      2 x 128x64
+R burst fields      (``ID_WIDTH`` + 27) x       flops       1 x 64x64   2 x 128x64
                     ``READ_TRACKERS``
-==================  ==========================  ========  =========  ===========
+==================  ==========================  ==========  ==========  ===========
 
-The full build uses 37 macros and the mid build 16. Tracker addresses, IDs
-and tags are flops because they are compared every cycle.
+The small build uses 26 macros, the mid build 27 and the full build 37.
+Tracker addresses, IDs and tags are flops because they are compared every
+cycle.
 
 Queues
 ------
