@@ -38,7 +38,11 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 200
-export ABC_AREA = 1
+
+# The speed script is used because on the mid build it gave 129 ps more
+# setup slack than the area script (-218.4 against -347.3 ps) and 6% less
+# area, for about 1.5 times the CPU time in Yosys (580 against 376 s).
+export ABC_AREA = 0
 
 # CORNERS
 export CORNER = WC
