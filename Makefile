@@ -233,12 +233,13 @@ $(SYNTH_UNIT_TARGETS): synth-unit-%:
 # Not part of CI. The synthesized small build replaces the RTL in one
 # top-level test under Verilator, and gate-reset starts the netlist from X in
 # Icarus with the platform's cell models. The bound checkers of dv/assert
-# name RTL internals and are left out, and the two port checkers of the
-# testbench stay in.
+# and the cover points bound into the top name RTL internals and are left
+# out, and the two port checkers of the testbench stay in.
 GATE_DIR := $(BUILD_DIR)/gate
 GATE_NETLIST := $(BUILD_DIR)/synth/small/results/asap7/iocb_small/base/1_2_yosys.v
 GATE_TEST := top_random_small
 GATE_TEST_LINE = $(subst |, ,$(filter $(GATE_TEST)|%,$(TEST_LINES)))
+GATE_LEFT_OUT := dv/assert/iocb_cover_top.sv
 SMALL_PARAMETERS = $(shell grep -- '^-G' rtl/iocb_small.f)
 STDCELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -259,12 +260,17 @@ gate-netlist: synth-small
 	    scripts/gate_netlist.sh $(GATE_NETLIST) rtl/iocb_small.f $(GATE_DIR)/iocb_top_gates.v; \
 	fi
 
-gate-test: gate-netlist
+gate-test: gate-netlist | $(SIM_RUNTIME_DIR)/runtime.stamp
 	@echo "gate-level $(GATE_TEST)"
 	@mkdir -p $(GATE_DIR)/sim
-	+@$(VERILATOR) $(SIM_FLAGS) $(SIM_OPT) -Mdir $(GATE_DIR)/sim -o sim +incdir+rtl/include \
-		$(SMALL_PARAMETERS) $(GATE_DIR)/iocb_top_gates.v -f dv/tb/iocb_tb.f \
-		> $(GATE_DIR)/sim/build.log 2>&1 \
+	@grep -vxF '$(GATE_LEFT_OUT)' dv/tb/iocb_tb.f > $(GATE_DIR)/sim/iocb_tb.f
+	+@{ $(VERILATOR) $(SIM_FLAGS) -Mdir $(GATE_DIR)/sim -o sim +incdir+rtl/include \
+		$(SMALL_PARAMETERS) $(GATE_DIR)/iocb_top_gates.v -f $(GATE_DIR)/sim/iocb_tb.f \
+		&& for object in $(RUNTIME_OBJECTS); do \
+			[[ $(GATE_DIR)/sim/$$(basename $$object) -nt $(GATE_DIR)/sim/Vsim.mk ]] \
+				|| cp $$object $(GATE_DIR)/sim/; \
+		done \
+		&& $(MAKE) -C $(GATE_DIR)/sim -f Vsim.mk $(SIM_OPT) sim; } > $(GATE_DIR)/sim/build.log 2>&1 \
 		|| { rm -f $(GATE_DIR)/sim/sim; echo "BUILD FAILED (see $(GATE_DIR)/sim/build.log)"; }
 	@TEST_TIMEOUT=$(TEST_TIMEOUT) scripts/run_test.sh gate_$(GATE_TEST) $(GATE_DIR)/sim/sim \
 		$(wordlist 4,99,$(GATE_TEST_LINE))

@@ -1279,8 +1279,10 @@ Gate-level checks
   netlist and declares the build's parameters on it, so that the testbench
   and its two port checkers (``iocb_top_checker`` and
   ``iocb_fabric_checker``) bind unchanged. The bound checkers of
-  ``dv/assert/iocb_assert.f`` name RTL internals and are left out. The run
-  uses the same Verilator options and random initial state as ``make test``.
+  ``dv/assert/iocb_assert.f`` and the cover points of
+  ``dv/assert/iocb_cover_top.sv`` name RTL internals and are left out. The
+  run uses the same Verilator options and random initial state as
+  ``make test``.
 * ``gate-reset`` builds ``dv/gate/iocb_gate_reset_tb.v`` in Icarus with the
   netlist and the platform's RVT cell models, so every flop starts at X. The
   test fails unless a registered output is still X before the first clock
@@ -1291,8 +1293,11 @@ Gate-level checks
   cycles and through a read of every word offset of the APB map that every
   valid, ready, credit, link, interrupt and APB output is known.
 
-The netlist has 132,998 cells. The Verilator build of the flattened netlist
-takes about 25 minutes and 3.5 GB, and the Icarus run about 6 minutes.
+The results below are from a hierarchical netlist of 114,501 cells with 26
+macros, read by Yosys's own Verilog front end and mapped with the ABC area
+script. The Verilator build and run of the flattened netlist took 15 minutes
+and 3.3 GB, and the Icarus run about 6 minutes, on a machine shared with
+other jobs.
 
 .. list-table:: Gate-level results, small build
    :header-rows: 1
