@@ -419,62 +419,114 @@ timed before placement, because its net is not buffered until then. No wires
 or clock skew are modelled at this step, so the slacks below are optimistic.
 The report of a build is ``build/synth/<build>/report.txt``.
 
-Both builds are synthesized hierarchically. Modules above about 200 gate
-equivalents keep their boundary, and the slang front end gives every
-instance its own module, so ABC runs once per kept instance (over 500 runs at
-the full build). A kept module that holds many small flattened instances is
-one large ABC run. At the full build these are the ordering table, which
-takes in its 256 read entries, and the R list of the reorder unit. With the
-ABC speed script the full run spent over 20 minutes in each of the two and
-2 h 21 min in Yosys altogether, so ``syn/config.mk`` now selects the area
-script for both builds. A full run with the area script was stopped in its
-coarse steps after about an hour to make room for the mid run, so the full
-build has no figures of the current RTL. No path is optimized across a kept boundary, and a
-path through several units picks up a buffer or two at each one.
+Both builds are synthesized hierarchically with Yosys's own Verilog reader.
+Modules above about 200 gate equivalents keep their boundary, and ABC maps a
+kept module once, however many instances share it. The reader names a module
+built with parameters ``$paramod$<hash>\<name>``, and ``keep_hierarchy
+-min_cost`` never keeps a module whose name starts with ``$``, so at first
+every unit was flattened into the top and mapped in one ABC run.
+``syn/name_modules.tcl`` renames these modules after their source before the
+hierarchy is chosen (``iocb_fifo_1``, ``iocb_fifo_2`` and so on where one
+source module is built several ways). The ordering table entries take an
+``ENTRY`` parameter, so each kept write entry remains a module of its own
+(128 at the full build). The read entries are under the size limit and are
+flattened into the ordering table, which is then the largest ABC run.
+
+No path is optimized across a kept boundary, and ABC maps each module as if
+its inputs arrived with the clock. A path through several units therefore
+comes out slower than in a flat netlist, by 916 ps of worst slack on the mid
+build with the area script (see below). We keep the hierarchy because the
+report takes its figures by unit from it and because the units are laid out
+one by one. A flat run is made
+with ``make synth-mid SYNTH_HIERARCHICAL=0``. Its report has one unit, but
+the worst path of each unit is still found from the flop names. A flat run of
+the full build has not been tried.
+
+``syn/config.mk`` selects the ABC speed script. On the mid build it gave
+-218.4 ps of worst slack against -347.3 ps with the area script and 6% less
+area, for 1.5 times the CPU time in Yosys.
 
 We aim for 333 ps of setup slack (15% of the cycle) at this step, because
 wires and clock skew are not modelled yet.
 
 .. list-table:: Synthesis results, ASAP7 slow corner, 2.222 ns
    :header-rows: 1
-   :widths: 16 16 12 14 14 12 16
+   :widths: 22 11 10 11 11 13 9 13
 
-   * - Build and RTL
+   * - Build and flow
      - Cells
      - Area (um\ :sup:`2`)
      - Macros
      - Worst setup slack
-     - Wall time
+     - Wall time (Yosys CPU)
+     - Peak memory
      - Measured by
-   * - mid, first run (speed script, RTL before the timing changes)
-     - 197,671
-     - 31,495
-     - 24 x 64x64
-     - -153.4 ps
-     - 19 min
+   * - mid, units kept, speed script
+     - 171,024
+     - 28,700
+     - 27 x 64x64
+     - -334.6 ps
+     - 19 min (490 s)
+     - 0.75 GB
      - ``make synth-mid``
-   * - mid, current RTL (area script)
+   * - mid, units kept, area script
+     - 191,656
+     - 30,446
+     - 27 x 64x64
+     - -447.9 ps
+     - 11 min (333 s)
+     - 0.79 GB
+     - ``make synth-mid ABC_AREA=1``
+   * - mid, old RAM rule, units kept, speed script
+     - 196,652
+     - 31,424
+     - 24 x 64x64
+     - -218.4 ps
+     - 17 min (580 s)
+     - 0.81 GB
+     - ``make synth-mid``
+   * - mid, old RAM rule, units kept, area script
+     - 219,447
+     - 33,495
+     - 24 x 64x64
+     - -347.3 ps
+     - 37 min (376 s)
+     - 0.88 GB
+     - ``make synth-mid ABC_AREA=1``
+   * - mid, old RAM rule, no module kept, area script
+     - 183,897
+     - 29,865
+     - 24 x 64x64
+     - +568.5 ps
+     - 46 min (509 s)
+     - 2.2 GB
+     - ``make synth-mid ABC_AREA=1 SYNTH_CANONICALIZE_TCL=``
+   * - mid, slang front end, area script
      - 217,654
      - 33,347
      - 24 x 64x64
      - -299.8 ps
      - 22 min
+     - not taken
      - ``make synth-mid``
-   * - full, first run (speed script, RTL before the timing changes)
+   * - full, slang front end, speed script, RTL before the timing changes
      - 1,025,325
      - 143,184
      - 37 x 128x64
-     - not taken
+     - -4,626.4 ps
      - 2 h 21 min in Yosys
+     - 3.1 GB
      - ``make synth-full``
 
-The mid rows come from two runs. The first was taken with the speed script
-on the RTL before the timing changes below, the second with the area script
-on the current RTL. The first full run finished its netlist, but its
-timing report had not been read when these figures were written down. The
-wall times were taken on a machine shared with other jobs.
+The first row is the flow of ``syn/config.mk``. The rows with the old RAM
+rule keep the byte masks and R burst fields of the mid build in flops. The
+slang rows come from earlier runs of the RTL of their time and are kept for
+comparison. Every run was made on a machine shared with other jobs, with a
+load average of about 30 on 8 cores, so the wall times vary by a factor of
+three between runs of similar work. The CPU time of the Yosys step is given
+in brackets.
 
-.. list-table:: Cells, flops and macros by unit, mid build, current RTL
+.. list-table:: Cells, flops and macros by unit, mid build (``make synth-mid``)
    :header-rows: 1
    :widths: 28 18 18 18 18
 
@@ -484,67 +536,67 @@ wall times were taken on a machine shared with other jobs.
      - Macros
      - Area (um\ :sup:`2`)
    * - ``u_addr_map``
-     - 5,378
+     - 4,111
      - 0
      - 0
-     - 566
+     - 459
    * - ``u_apb_regs``
-     - 4,515
+     - 4,794
      - 727
      - 0
-     - 621
+     - 643
    * - ``u_axi_front``
-     - 16,334
+     - 13,111
      - 1,924
      - 0
-     - 2,050
+     - 1,762
    * - ``u_error_unit``
-     - 8,935
-     - 431
+     - 9,626
+     - 427
      - 0
-     - 981
+     - 966
    * - ``u_fabric_port``
-     - 12,983
+     - 12,127
      - 2,429
      - 0
-     - 1,873
-   * - ``u_resp_rob``
-     - 27,982
-     - 4,326
-     - 0
-     - 3,846
-   * - ``u_write_tracker``
-     - 43,736
-     - 6,863
-     - 16
-     - 9,552
-   * - ``u_read_tracker``
-     - 39,936
-     - 5,006
-     - 8
-     - 6,996
+     - 1,798
    * - ``u_maint_atomic``
-     - 2,587
+     - 3,055
      - 476
      - 0
-     - 380
+     - 411
    * - ``u_order_table``
-     - 49,541
+     - 40,472
      - 3,472
      - 0
-     - 5,781
+     - 5,122
+   * - ``u_read_tracker``
+     - 22,941
+     - 2,894
+     - 9
+     - 5,098
+   * - ``u_resp_rob``
+     - 21,473
+     - 3,237
+     - 1
+     - 3,137
    * - ``u_snoop_engine``
-     - 5,723
-     - 326
+     - 4,664
+     - 342
      - 0
-     - 700
+     - 671
+   * - ``u_write_tracker``
+     - 34,648
+     - 5,774
+     - 17
+     - 8,632
    * - top level glue
-     - 4
+     - 2
      - 0
      - 0
      - 0
 
-.. list-table:: Worst path of each unit, mid build, current RTL
+.. list-table:: Worst path of each unit, mid build (``make synth-mid``)
    :header-rows: 1
    :widths: 20 60 20
 
@@ -552,38 +604,38 @@ wall times were taken on a machine shared with other jobs.
      - Worst path (start to end)
      - Slack (ps)
    * - ``u_apb_regs``
-     - ``s_apb_paddr[10]`` to ``u_apb_regs/s_apb_prdata[12]``
-     - +983.2
+     - ``s_apb_paddr[4]`` to ``u_apb_regs/prdata_reg[3]``
+     - +1150.4
    * - ``u_axi_front``
-     - ``u_axi_front/u_aw_split/slot0_valid_reg`` to ``u_axi_front/u_aw_split/m_burst_resp[1]``
-     - +682.5
+     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_axi_front/u_aw_split/slot1_reg[9]``
+     - +455.8
    * - ``u_error_unit``
-     - ``s_apb_pwrite`` to ``u_error_unit/log_type[1]``
-     - +1097.5
+     - ``s_apb_psel`` to ``u_error_unit/log_addr_reg[10]``
+     - +1054.5
    * - ``u_fabric_port``
-     - ``m_fab_link_ack`` to ``u_fabric_port/u_dispatch/err_count[2]``
-     - +702.4
+     - ``s_fab_dat_txn[2]`` to ``u_fabric_port/u_dispatch/err_count_reg[1]``
+     - +761.6
    * - ``u_maint_atomic``
-     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_maint_atomic/queue_reg[38][4]``
-     - +625.8
+     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_maint_atomic/queue_reg[37][2]``
+     - +690.9
    * - ``u_order_table``
-     - ``u_maint_atomic/dev_go_index[0]`` to ``u_order_table/g_write_entry[0].u_entry/pred_aged[0]``
-     - -299.8
+     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_order_table/g_write_entry[7].u_entry/pred_aged_reg[2]``
+     - -334.6
    * - ``u_read_tracker``
-     - ``u_axi_front/u_ar_split/m_line_stamp[3]`` to ``u_read_tracker/u_mask_ram/rd_data[17]``
-     - +331.2
+     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_read_tracker/g_tracker[3].u_entry/ready_reg``
+     - +332.5
    * - ``u_resp_rob``
-     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_resp_rob.u_rlist/g_tracker[12].next_reg[0]``
-     - +709.9
+     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_resp_rob.u_rlist/g_tracker[25].next_reg[3]``
+     - +657.2
    * - ``u_snoop_engine``
-     - ``u_fabric_port/u_credits/dat_count_reg[1]`` to ``u_snoop_engine/queue_entry_reg[7][11]``
-     - +966.4
+     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_snoop_engine/queue_entry_reg[4][2]``
+     - +755.9
    * - ``u_write_tracker``
-     - ``u_fabric_port/u_credits/dat_count_reg[1]`` to ``u_write_tracker/u_writeback/u_mask_ram/rd_data[16]``
-     - +454.0
+     - ``m_fab_link_ack`` to ``u_write_tracker/u_report/u_timeout_count.group_count_reg[3]``
+     - +673.0
    * - ``ports``
      - ``u_fabric_port/link_req_reg`` to ``m_fab_link_req``
-     - +1455.0
+     - +1454.8
 
 Two paths are short of the aim:
 
@@ -609,8 +661,7 @@ Line data is kept in macros wherever a RAM holds it. The write-back queues
 (3 entries each), the R output FIFO (3 entries) and the W and R skid buffers
 (2 entries) stay in flops. They are at most 3 deep against the 64 rows of the
 smallest macro, and the macro's registered read would add a cycle to the
-write-back and R paths. The byte mask arrays of the mid build (1,024 and
-2,048 bits) are under the 4,096-bit limit and stay in flops.
+write-back and R paths.
 
 Layout
 ------
