@@ -434,13 +434,16 @@ flattened into the ordering table, which is then the largest ABC run.
 
 No path is optimized across a kept boundary, and ABC maps each module as if
 its inputs arrived with the clock. A path through several units therefore
-comes out slower than in a flat netlist, by 916 ps of worst slack on the mid
-build with the area script (see below). We keep the hierarchy because the
-report takes its figures by unit from it and because the units are laid out
-one by one. A flat run is made
-with ``make synth-mid SYNTH_HIERARCHICAL=0``. Its report has one unit, but
-the worst path of each unit is still found from the flop names. A flat run of
-the full build has not been tried.
+comes out slower than in a flat netlist. On the mid build the flat netlist
+has 844 ps more worst slack (+509.2 against -334.6 ps) and 7% less area, for
+1.6 times the CPU time in Yosys. We keep the hierarchy because the report
+takes its cells and area by unit from it and because the units are laid out
+one by one. A flat run is made with ``make synth-mid SYNTH_HIERARCHICAL=0``.
+Its report has one unit in the cell table, but the worst path of each unit is
+still found from the flop names. A flat run of the full build has not been
+tried. The slacks of the hierarchical runs below are therefore pessimistic
+for paths between units, and the flat run is the better guide to the logic
+depth of such a path.
 
 ``syn/config.mk`` selects the ABC speed script. On the mid build it gave
 -218.4 ps of worst slack against -347.3 ps with the area script and 6% less
@@ -469,6 +472,14 @@ wires and clock skew are not modelled yet.
      - 19 min (490 s)
      - 0.75 GB
      - ``make synth-mid``
+   * - mid, no module kept, speed script
+     - 151,605
+     - 26,679
+     - 27 x 64x64
+     - +509.2 ps
+     - 26 min (777 s)
+     - 0.73 GB
+     - ``make synth-mid SYNTH_HIERARCHICAL=0``
    * - mid, units kept, area script
      - 191,656
      - 30,446
