@@ -39,4 +39,17 @@ done
 if grep -E '^(Error|ERROR)' "$report"; then
   exit 1
 fi
+
+# UNITS OF THE TOP
+# A hierarchical netlist of the top must hold every unit with cells. A flat
+# one has a single row and is not checked.
+if [[ $design == iocb_top ]]; then
+  unit_rows=$(sed -n '/^== CELLS BY UNIT$/,/^== /p' "$report" | awk 'NR > 2 && !/^==/')
+  if (($(wc -l <<< "$unit_rows") > 1)); then
+    for unit in $(sed -n 's/^ *) *\(u_[a-z0-9_]*\) *($/\1/p' "$(dirname "$0")"/../rtl/iocb_top.v); do
+      awk -v unit="$unit" '$1 == unit && $2 > 0 { found = 1 } END { exit !found }' <<< "$unit_rows" \
+        || { echo "unit missing from the netlist: $unit"; exit 1; }
+    done
+  fi
+fi
 grep -E ' cells$|Chip area|^[0-9]+ fakeregfile|^worst slack' "$report"
