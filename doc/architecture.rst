@@ -674,6 +674,14 @@ Line data is kept in macros wherever a RAM holds it. The write-back queues
 smallest macro, and the macro's registered read would add a cycle to the
 write-back and R paths.
 
+The largest flop arrays outside ``iocb_ram_1r1w`` at the full build hold
+indexes and tags, not line data. The device queue of the maintenance unit
+(3,456 flops) takes two writes a cycle and reads its head without a register,
+and the read retry links of the fabric port (2,048 flops) are read without a
+register, while a macro has one write port and a registered read. The tags,
+IDs and line indexes of the ordering table's read entries and the links of
+the R list are registers of each entry's own logic and stay in flops.
+
 Layout
 ------
 
