@@ -36,6 +36,10 @@ export SYNTH_HDL_FRONTEND =
 export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/name_modules.tcl
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# No path is optimized across a kept boundary. SYNTH_HIERARCHICAL=0 on the
+# make command line gives a flat netlist, which had 844 ps more worst slack
+# on the mid build but has no cells or area by unit.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 200
 
