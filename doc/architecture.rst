@@ -512,6 +512,14 @@ wires and clock skew are not modelled yet.
      - 46 min (509 s)
      - 2.2 GB
      - ``make synth-mid ABC_AREA=1 SYNTH_CANONICALIZE_TCL=``
+   * - full, units kept, area script
+     - 1,175,541
+     - 156,621
+     - 37 x 128x64
+     - -5,037.9 ps
+     - 1 h 42 min (3,116 s)
+     - 4.1 GB
+     - ``make synth-full ABC_AREA=1``
    * - mid, slang front end, area script
      - 217,654
      - 33,347
@@ -531,6 +539,10 @@ wires and clock skew are not modelled yet.
 
 The first row is the flow of ``syn/config.mk``. The rows with the old RAM
 rule keep the byte masks and R burst fields of the mid build in flops. The
+RAM rule changes nothing at the full build, where every RAM has 4,096 bits or
+more. The full build has the same flops in every unit as the slang run (within
+16), and its worst path runs from the maintenance unit through the commit
+choice into an ordering table write entry. The
 slang rows come from earlier runs of the RTL of their time and are kept for
 comparison. Every run was made on a machine shared with other jobs, with a
 load average of about 30 on 8 cores, so the wall times vary by a factor of
