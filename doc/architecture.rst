@@ -445,9 +445,13 @@ tried. The slacks of the hierarchical runs below are therefore pessimistic
 for paths between units, and the flat run is the better guide to the logic
 depth of such a path.
 
-``syn/config.mk`` selects the ABC speed script. On the mid build it gave
--218.4 ps of worst slack against -347.3 ps with the area script and 6% less
-area, for 1.5 times the CPU time in Yosys.
+``syn/config.mk`` selects the ABC speed script for the small and mid builds
+and the area script for the full build. On the mid build the speed script
+gave -218.4 ps of worst slack against -347.3 ps with the area script and 6%
+less area, for 1.5 times the CPU time in Yosys. At the full build it spent 20
+minutes on the ordering table alone, against 7 with the area script, and the
+run had not finished after 1 h 50 min, so no full figures with the speed
+script were taken.
 
 We aim for 333 ps of setup slack (15% of the cycle) at this step, because
 wires and clock skew are not modelled yet.
@@ -519,7 +523,7 @@ wires and clock skew are not modelled yet.
      - -5,037.9 ps
      - 1 h 42 min (3,116 s)
      - 4.1 GB
-     - ``make synth-full ABC_AREA=1``
+     - ``make synth-full``
    * - mid, slang front end, area script
      - 217,654
      - 33,347
