@@ -448,10 +448,10 @@ depth of such a path.
 ``syn/config.mk`` selects the ABC speed script for the small and mid builds
 and the area script for the full build. On the mid build the speed script
 gave -218.4 ps of worst slack against -347.3 ps with the area script and 6%
-less area, for 1.5 times the CPU time in Yosys. At the full build it spent 20
-minutes on the ordering table alone, against 7 with the area script, and the
-run had not finished after 1 h 50 min, so no full figures with the speed
-script were taken.
+less area, for 1.5 times the CPU time in Yosys. At the full build the ABC
+step took 39 minutes with the area script. With the speed script it was still
+mapping the R list after 53 minutes, and that run was stopped, so there are
+no full figures with the speed script.
 
 We aim for 333 ps of setup slack (15% of the cycle) at this step, because
 wires and clock skew are not modelled yet.

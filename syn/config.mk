@@ -46,9 +46,9 @@ export SYNTH_MINIMUM_KEEP_SIZE = 200
 # The speed script is used because on the mid build it gave 129 ps more
 # setup slack than the area script (-218.4 against -347.3 ps) and 6% less
 # area, for about 1.5 times the CPU time in Yosys (580 against 376 s). The
-# full build keeps the area script, which took 1 h 42 min there. With the
-# speed script the ordering table alone took 20 minutes instead of 7, and the
-# run had not finished after 1 h 50 min.
+# full build keeps the area script, with which the whole run took 1 h 42 min.
+# Its ABC step took 39 minutes, and with the speed script that step was still
+# on the R list after 53 minutes, so the speed run was stopped unfinished.
 export ABC_AREA = $(if $(filter full,$(SYNTH_BUILD)),1,0)
 
 # CORNERS
