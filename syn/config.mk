@@ -31,13 +31,25 @@ export VERILOG_TOP_PARAMS = $(call unit_parameter,DATA_WIDTH,$(call build_parame
 # Yosys's own Verilog front end gives instances with the same parameters one
 # module, so a kept tracker entry is mapped once. The slang front end gave
 # every instance a module of its own, several hundred ABC runs at the full
-# build.
+# build. Without the renaming script no parameterized module is kept.
 export SYNTH_HDL_FRONTEND =
+export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/name_modules.tcl
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# No path is optimized across a kept boundary. SYNTH_HIERARCHICAL=0 on the
+# make command line gives a flat netlist, which had 844 ps more worst slack
+# on the mid build but has no cells or area by unit.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 200
-export ABC_AREA = 1
+
+# The speed script is used because on the mid build it gave 129 ps more
+# setup slack than the area script (-218.4 against -347.3 ps) and 6% less
+# area, for about 1.5 times the CPU time in Yosys (580 against 376 s). The
+# full build keeps the area script, with which the whole run took 1 h 42 min.
+# Its ABC step took 39 minutes, and with the speed script that step was still
+# on the R list after 53 minutes, so the speed run was stopped unfinished.
+export ABC_AREA = $(if $(filter full,$(SYNTH_BUILD)),1,0)
 
 # CORNERS
 export CORNER = WC

@@ -18,10 +18,12 @@ stat=$(ls "$work"/reports/asap7/$nickname/base/synth_stat.txt)
     END { print (total != "" ? total : flat), "cells" }' "$stat"
   grep -E 'Chip area for top module' "$stat" || grep -E "Chip area for module '.$design'" "$stat"
   echo "== CELLS BY UNIT"
-  awk -v design="$design" -f "$(dirname "$0")"/unit_cells.awk "$stat"
+  awk -v design="$design" -f "$(dirname "$0")"/unit_cells.awk "$stat" "$results"/1_2_yosys.v
   echo "== MACROS"
-  awk '/^=== design hierarchy ===/ { found = 1 } found && $3 ~ /^fakeregfile/ { print $1, $3; macros = 1 }
-    END { if (!macros) print "none" }' "$stat"
+  awk -v design="$design" '/^=== design hierarchy ===/ { hierarchy = 1; delete count; next }
+    /^=== / { module = $2; next }
+    $1 ~ /^[0-9]+$/ && $NF ~ /^fakeregfile/ && (hierarchy || module == design) { count[$NF] = $1 }
+    END { for (macro in count) { print count[macro], macro; found = 1 } if (!found) print "none" }' "$stat"
 } > "$report"
 
 DESIGN=$design RESET_UNTIMED=1 NETLIST=$results/1_2_yosys.v SDC_FILE=$(dirname "$0")/iocb_top.sdc \
@@ -36,5 +38,18 @@ for section in "CELLS AND AREA" "CELLS BY UNIT" MACROS "WORST SLACK" "WORST PATH
 done
 if grep -E '^(Error|ERROR)' "$report"; then
   exit 1
+fi
+
+# UNITS OF THE TOP
+# A hierarchical netlist of the top must hold every unit with cells. A flat
+# one has a single row and is not checked.
+if [[ $design == iocb_top ]]; then
+  unit_rows=$(sed -n '/^== CELLS BY UNIT$/,/^== /p' "$report" | awk 'NR > 2 && !/^==/')
+  if (($(wc -l <<< "$unit_rows") > 1)); then
+    for unit in $(sed -n 's/^ *) *\(u_[a-z0-9_]*\) *($/\1/p' "$(dirname "$0")"/../rtl/iocb_top.v); do
+      awk -v unit="$unit" '$1 == unit && $2 > 0 { found = 1 } END { exit !found }' <<< "$unit_rows" \
+        || { echo "unit missing from the netlist: $unit"; exit 1; }
+    done
+  fi
 fi
 grep -E ' cells$|Chip area|^[0-9]+ fakeregfile|^worst slack' "$report"
