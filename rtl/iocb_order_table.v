@@ -187,6 +187,43 @@ module iocb_order_table #(
     end
   endfunction
 
+  function automatic [WRITE_TRACKERS-1:0] write_decode;
+    input [WT_INDEX_WIDTH-1:0] index;
+    begin
+      write_decode = {{(WRITE_TRACKERS - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
+  function automatic [READ_TRACKERS-1:0] read_decode;
+    input [RT_INDEX_WIDTH-1:0] index;
+    begin
+      read_decode = {{(READ_TRACKERS - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
+  // RETIRE REGISTER
+  // A retire is unlinked in the next cycle, which keeps the write tracker's
+  // commit choice out of the unlink. The entries forward the pending unlink
+  // to their outputs, so eligibility still shows it one cycle after the
+  // retire.
+  reg unlink_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] unlink_index_reg;
+  reg [WRITE_TRACKERS-1:0] unlink_onehot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unlink_valid_reg  <= 1'b0;
+      unlink_onehot_reg <= {WRITE_TRACKERS{1'b0}};
+    end else begin
+      unlink_valid_reg  <= wt_retire_valid;
+      unlink_onehot_reg <= write_decode(wt_retire_index) & {WRITE_TRACKERS{wt_retire_valid}};
+    end
+  end
+
+  always @(posedge clk) begin
+    unlink_index_reg <= wt_retire_index;
+  end
+
   // WRITE LINK STAGE
   reg link_write_valid_reg;
   reg link_write_barrier_reg;
@@ -323,7 +360,7 @@ module iocb_order_table #(
   assign read_table_wait = read_take && !read_new_wait && !read_bypass_wait;
   assign read_table_line = read_take && !read_new_line && !read_bypass_line;
 
-  // UNLINK SELECT
+  // ROW REDUCTIONS
   // entry_live is read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WRITE_TRACKERS-1:0] entry_live;
@@ -336,79 +373,71 @@ module iocb_order_table #(
   wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_succ_index;
   wire [WRITE_TRACKERS*LISTS-1:0] entry_succ_chainable;
   wire [WRITE_TRACKERS*LISTS-1:0] entry_tail;
-
-  reg [LISTS-1:0] unlink_pred_valid;
-  reg [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
-  reg [LIST_STAMP_WIDTH-1:0] unlink_pred_stamp;
-  reg [LISTS-1:0] unlink_pred_aged;
-  reg [LISTS-1:0] unlink_succ_valid;
-  reg [LIST_INDEX_WIDTH-1:0] unlink_succ_index;
-  reg [LISTS-1:0] unlink_succ_chainable;
-  reg [LISTS-1:0] unlink_tail;
-  reg unlink_select;
-  integer unlink_row;
-
-  always @* begin
-    unlink_pred_valid = {LISTS{1'b0}};
-    unlink_pred_index = {LIST_INDEX_WIDTH{1'b0}};
-    unlink_pred_stamp = {LIST_STAMP_WIDTH{1'b0}};
-    unlink_pred_aged = {LISTS{1'b0}};
-    unlink_succ_valid = {LISTS{1'b0}};
-    unlink_succ_index = {LIST_INDEX_WIDTH{1'b0}};
-    unlink_succ_chainable = {LISTS{1'b0}};
-    unlink_tail = {LISTS{1'b0}};
-
-    for (unlink_row = 0; unlink_row < WRITE_TRACKERS; unlink_row = unlink_row + 1) begin
-      unlink_select = wt_retire_valid && wt_retire_index == unlink_row[WT_INDEX_WIDTH-1:0];
-      unlink_pred_valid = unlink_pred_valid |
-          ({LISTS{unlink_select}} & entry_pred_valid[unlink_row*LISTS+:LISTS]);
-      unlink_pred_index = unlink_pred_index |
-          ({LIST_INDEX_WIDTH{unlink_select}} &
-           entry_pred_index[unlink_row*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]);
-      unlink_pred_stamp = unlink_pred_stamp |
-          ({LIST_STAMP_WIDTH{unlink_select}} &
-           entry_pred_stamp[unlink_row*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH]);
-      unlink_pred_aged = unlink_pred_aged |
-          ({LISTS{unlink_select}} & entry_pred_aged[unlink_row*LISTS+:LISTS]);
-      unlink_succ_valid = unlink_succ_valid |
-          ({LISTS{unlink_select}} & entry_succ_valid[unlink_row*LISTS+:LISTS]);
-      unlink_succ_index = unlink_succ_index |
-          ({LIST_INDEX_WIDTH{unlink_select}} &
-           entry_succ_index[unlink_row*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]);
-      unlink_succ_chainable = unlink_succ_chainable |
-          ({LISTS{unlink_select}} & entry_succ_chainable[unlink_row*LISTS+:LISTS]);
-      unlink_tail = unlink_tail | ({LISTS{unlink_select}} & entry_tail[unlink_row*LISTS+:LISTS]);
-    end
-  end
-
-  // WRITE LINK
   wire [WRITE_TRACKERS*LISTS-1:0] entry_write_found_valid;
   wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_write_found_index;
   wire [WRITE_TRACKERS*LIST_STAMP_WIDTH-1:0] entry_write_found_stamp;
   wire [WRITE_TRACKERS*LISTS-1:0] entry_write_found_aged;
+  wire [WRITE_TRACKERS-1:0] entry_read_found_wait_valid;
+  wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_wait_index;
+  wire [WRITE_TRACKERS-1:0] entry_read_found_line_valid;
+  wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_line_index;
 
-  reg [LISTS-1:0] write_found_valid;
-  reg [LIST_INDEX_WIDTH-1:0] write_found_index;
-  reg [LIST_STAMP_WIDTH-1:0] write_found_stamp;
-  reg [LISTS-1:0] write_found_aged;
-  integer write_row;
+  wire [LISTS-1:0] unlink_pred_valid;
+  wire [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
+  wire [LIST_STAMP_WIDTH-1:0] unlink_pred_stamp;
+  wire [LISTS-1:0] unlink_pred_aged;
+  wire [LISTS-1:0] unlink_succ_valid;
+  wire [LIST_INDEX_WIDTH-1:0] unlink_succ_index;
+  wire [LISTS-1:0] unlink_succ_chainable;
+  wire [LISTS-1:0] unlink_tail;
+  wire [LISTS-1:0] write_found_valid;
+  wire [LIST_INDEX_WIDTH-1:0] write_found_index;
+  wire [LIST_STAMP_WIDTH-1:0] write_found_stamp;
+  wire [LISTS-1:0] write_found_aged;
+  wire any_wait_valid;
+  wire [WT_INDEX_WIDTH-1:0] any_wait_index;
+  wire any_line_valid;
+  wire [WT_INDEX_WIDTH-1:0] any_line_index;
 
-  always @* begin
-    write_found_valid = {LISTS{1'b0}};
-    write_found_index = {LIST_INDEX_WIDTH{1'b0}};
-    write_found_stamp = {LIST_STAMP_WIDTH{1'b0}};
-    write_found_aged  = {LISTS{1'b0}};
+  iocb_order_table_rows #(
+      .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_rows (
+      .unlink_onehot(unlink_onehot_reg),
+      .entry_pred_valid(entry_pred_valid),
+      .entry_pred_index(entry_pred_index),
+      .entry_pred_stamp(entry_pred_stamp),
+      .entry_pred_aged(entry_pred_aged),
+      .entry_succ_valid(entry_succ_valid),
+      .entry_succ_index(entry_succ_index),
+      .entry_succ_chainable(entry_succ_chainable),
+      .entry_tail(entry_tail),
+      .entry_write_found_valid(entry_write_found_valid),
+      .entry_write_found_index(entry_write_found_index),
+      .entry_write_found_stamp(entry_write_found_stamp),
+      .entry_write_found_aged(entry_write_found_aged),
+      .entry_read_found_wait_valid(entry_read_found_wait_valid),
+      .entry_read_found_wait_index(entry_read_found_wait_index),
+      .entry_read_found_line_valid(entry_read_found_line_valid),
+      .entry_read_found_line_index(entry_read_found_line_index),
+      .unlink_pred_valid(unlink_pred_valid),
+      .unlink_pred_index(unlink_pred_index),
+      .unlink_pred_stamp(unlink_pred_stamp),
+      .unlink_pred_aged(unlink_pred_aged),
+      .unlink_succ_valid(unlink_succ_valid),
+      .unlink_succ_index(unlink_succ_index),
+      .unlink_succ_chainable(unlink_succ_chainable),
+      .unlink_tail(unlink_tail),
+      .write_found_valid(write_found_valid),
+      .write_found_index(write_found_index),
+      .write_found_stamp(write_found_stamp),
+      .write_found_aged(write_found_aged),
+      .read_found_wait_valid(any_wait_valid),
+      .read_found_wait_index(any_wait_index),
+      .read_found_line_valid(any_line_valid),
+      .read_found_line_index(any_line_index)
+  );
 
-    for (write_row = 0; write_row < WRITE_TRACKERS; write_row = write_row + 1) begin
-      write_found_valid = write_found_valid | entry_write_found_valid[write_row*LISTS+:LISTS];
-      write_found_index = write_found_index |
-          entry_write_found_index[write_row*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH];
-      write_found_stamp = write_found_stamp |
-          entry_write_found_stamp[write_row*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH];
-      write_found_aged = write_found_aged | entry_write_found_aged[write_row*LISTS+:LISTS];
-    end
-  end
-
+  // WRITE LINK
   // The predecessor found may be the write unlinked in this cycle, in which
   // case the new write goes behind that write's own predecessor.
   reg [LISTS-1:0] link_pred_valid;
@@ -425,8 +454,8 @@ module iocb_order_table #(
     link_pred_aged  = write_found_aged;
 
     for (link_list = 0; link_list < LISTS; link_list = link_list + 1) begin
-      if (write_found_valid[link_list] && wt_retire_valid &&
-          write_found_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == wt_retire_index) begin
+      if (write_found_valid[link_list] && unlink_valid_reg &&
+          write_found_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index_reg) begin
         link_pred_valid[link_list] = unlink_pred_valid[link_list];
         link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
             unlink_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
@@ -442,40 +471,21 @@ module iocb_order_table #(
   end
 
   // READ LINK
-  wire [WRITE_TRACKERS-1:0] entry_read_found_wait_valid;
-  wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_wait_index;
-  wire [WRITE_TRACKERS-1:0] entry_read_found_line_valid;
-  wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_line_index;
+  wire found_wait_valid;
+  wire [WT_INDEX_WIDTH-1:0] found_wait_index;
+  wire found_line_valid;
+  wire [WT_INDEX_WIDTH-1:0] found_line_index;
 
-  reg found_wait_valid;
-  reg [WT_INDEX_WIDTH-1:0] found_wait_index;
-  reg found_line_valid;
-  reg [WT_INDEX_WIDTH-1:0] found_line_index;
-  integer read_row;
-
-  always @* begin
-    found_wait_valid = read_link_first_reg ? read_link_new_wait_reg : held_wait_valid_reg;
-    found_wait_index = read_link_first_reg ?
-        ({WT_INDEX_WIDTH{read_link_new_wait_reg}} & read_link_new_index_reg) :
-        held_wait_index_reg;
-    found_line_valid = read_link_first_reg ? read_link_new_line_reg : held_line_valid_reg;
-    found_line_index = read_link_first_reg ?
-        ({WT_INDEX_WIDTH{read_link_new_line_reg}} & read_link_new_index_reg) :
-        held_line_index_reg;
-
-    for (read_row = 0; read_row < WRITE_TRACKERS; read_row = read_row + 1) begin
-      found_wait_valid = found_wait_valid ||
-          (read_link_first_reg && entry_read_found_wait_valid[read_row]);
-      found_wait_index = found_wait_index |
-          ({WT_INDEX_WIDTH{read_link_first_reg}} &
-           entry_read_found_wait_index[read_row*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
-      found_line_valid = found_line_valid ||
-          (read_link_first_reg && entry_read_found_line_valid[read_row]);
-      found_line_index = found_line_index |
-          ({WT_INDEX_WIDTH{read_link_first_reg}} &
-           entry_read_found_line_index[read_row*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
-    end
-  end
+  assign found_wait_valid = read_link_first_reg ? read_link_new_wait_reg || any_wait_valid :
+      held_wait_valid_reg;
+  assign found_wait_index = read_link_first_reg ?
+      ({WT_INDEX_WIDTH{read_link_new_wait_reg}} & read_link_new_index_reg) | any_wait_index :
+      held_wait_index_reg;
+  assign found_line_valid = read_link_first_reg ? read_link_new_line_reg || any_line_valid :
+      held_line_valid_reg;
+  assign found_line_index = read_link_first_reg ?
+      ({WT_INDEX_WIDTH{read_link_new_line_reg}} & read_link_new_index_reg) | any_line_index :
+      held_line_index_reg;
 
   wire wait_step;
   wire line_step;
@@ -485,8 +495,8 @@ module iocb_order_table #(
   wire [WT_INDEX_WIDTH-1:0] stepped_line_index;
   wire read_link_leave;
 
-  assign wait_step = found_wait_valid && wt_retire_valid && found_wait_index == wt_retire_index;
-  assign line_step = found_line_valid && wt_retire_valid && found_line_index == wt_retire_index;
+  assign wait_step = found_wait_valid && unlink_valid_reg && found_wait_index == unlink_index_reg;
+  assign line_step = found_line_valid && unlink_valid_reg && found_line_index == unlink_index_reg;
   assign stepped_wait_valid = wait_step ?
       (read_link_ido_reg ? unlink_pred_valid[LIST_TAG] : unlink_pred_valid[LIST_ID]) :
       found_wait_valid;
@@ -598,19 +608,42 @@ module iocb_order_table #(
     end
   end
 
+  // ROW SELECTS
+  wire [WRITE_TRACKERS-1:0] link_select;
+  wire [READ_TRACKERS-1:0] free_select;
+  reg [WRITE_TRACKERS*LISTS-1:0] link_behind;
+  reg [WRITE_TRACKERS-1:0] behind_onehot;
+  integer behind_list;
+  integer behind_row;
+
+  assign link_select = write_decode(link_write_index_reg);
+  assign free_select = read_decode(rt_free_index);
+
+  always @* begin
+    for (behind_list = 0; behind_list < LISTS; behind_list = behind_list + 1) begin
+      behind_onehot = write_decode(link_pred_index[behind_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
+      for (behind_row = 0; behind_row < WRITE_TRACKERS; behind_row = behind_row + 1) begin
+        link_behind[behind_row*LISTS+behind_list] = link_write_live &&
+            link_pred_valid[behind_list] && behind_onehot[behind_row];
+      end
+    end
+  end
+
   // WRITE ENTRIES
   genvar entry;
 
   generate
     for (entry = 0; entry < WRITE_TRACKERS; entry = entry + 1) begin : g_write_entry
+      localparam [WT_INDEX_WIDTH-1:0] ROW_INDEX = entry;
+
       iocb_order_table_write_entry #(
           .ADDR_WIDTH(ADDR_WIDTH),
           .ID_WIDTH(ID_WIDTH),
-          .WRITE_TRACKERS(WRITE_TRACKERS),
-          .ENTRY(entry)
+          .WRITE_TRACKERS(WRITE_TRACKERS)
       ) u_entry (
           .clk(clk),
           .rst_n(rst_n),
+          .own_index(ROW_INDEX),
           .entry_line(wt_line_flat[entry*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
           .barrier_blocked(wt_barrier_blocked[entry]),
           .write_key_valid(write_alloc),
@@ -618,7 +651,6 @@ module iocb_order_table #(
           .write_key_tag(s_wline_tag),
           .write_key_line(s_wline_line),
           .write_bypass(write_bypass),
-          .write_bypass_index(link_write_index_reg),
           .read_key_valid(read_take),
           .read_key_id(s_rline_id),
           .read_key_tag(s_rline_tag),
@@ -629,10 +661,10 @@ module iocb_order_table #(
           .read_table_line(read_table_line),
           .read_bypass_wait(read_bypass_wait),
           .read_bypass_line(read_bypass_line),
-          .read_bypass_index(link_write_index_reg),
           .read_found_ido(read_link_ido_reg),
           .read_frontier(s_read_frontier),
           .link_valid(link_write_live),
+          .link_select(link_select[entry]),
           .link_index(link_write_index_reg),
           .link_id(link_write_id_reg),
           .link_tag(link_write_tag_reg),
@@ -644,8 +676,10 @@ module iocb_order_table #(
           .link_pred_stamp(link_pred_stamp),
           .link_pred_aged(link_pred_aged),
           .link_chainable(link_chainable),
-          .unlink_valid(wt_retire_valid),
-          .unlink_index(wt_retire_index),
+          .link_behind(link_behind[entry*LISTS+:LISTS]),
+          .unlink_valid(unlink_valid_reg),
+          .unlink_self(unlink_onehot_reg[entry]),
+          .unlink_index(unlink_index_reg),
           .unlink_pred_valid(unlink_pred_valid),
           .unlink_pred_index(unlink_pred_index),
           .unlink_pred_stamp(unlink_pred_stamp),
@@ -685,23 +719,21 @@ module iocb_order_table #(
   wire alloc_may_issue;
   wire alloc_order_point;
 
-  // Before the step past this cycle's unlink, so the bits are at worst one
-  // cycle late and never early.
-  assign alloc_may_issue   = !found_line_valid;
-  assign alloc_order_point = read_link_relaxed_reg || !found_wait_valid;
+  // After the step past the pending unlink, because that write retired in
+  // the cycle before the allocation.
+  assign alloc_may_issue   = !stepped_line_valid;
+  assign alloc_order_point = read_link_relaxed_reg || !stepped_wait_valid;
 
   generate
     for (entry = 0; entry < READ_TRACKERS; entry = entry + 1) begin : g_read_entry
       iocb_order_table_read_entry #(
           .ID_WIDTH(ID_WIDTH),
-          .WRITE_TRACKERS(WRITE_TRACKERS),
-          .READ_TRACKERS(READ_TRACKERS),
-          .ENTRY(entry)
+          .WRITE_TRACKERS(WRITE_TRACKERS)
       ) u_entry (
           .clk(clk),
           .rst_n(rst_n),
           .free_valid(rt_free_valid),
-          .free_index(rt_free_index),
+          .free_select(free_select[entry]),
           .alloc_valid(rt_alloc_valid),
           .alloc_id(atomic_alloc ? s_wline_id : read_link_id_reg),
           .alloc_tag(atomic_alloc ? s_wline_tag : read_link_tag_reg),
@@ -713,8 +745,8 @@ module iocb_order_table #(
           .alloc_line_index(stepped_line_index),
           .alloc_may_issue(atomic_alloc || alloc_may_issue),
           .alloc_order_point(atomic_alloc || alloc_order_point),
-          .unlink_valid(wt_retire_valid),
-          .unlink_index(wt_retire_index),
+          .unlink_valid(unlink_valid_reg),
+          .unlink_index(unlink_index_reg),
           .unlink_pred_valid(unlink_pred_valid),
           .unlink_pred_index(unlink_pred_index),
           .id(rt_id_flat[entry*ID_WIDTH+:ID_WIDTH]),

@@ -1,14 +1,12 @@
 // Ordering pointers of one read tracker.
 module iocb_order_table_read_entry #(
     parameter ID_WIDTH = 8,
-    parameter WRITE_TRACKERS = 128,
-    parameter READ_TRACKERS = 256,
-    parameter ENTRY = 0
+    parameter WRITE_TRACKERS = 128
 ) (
     clk,
     rst_n,
     free_valid,
-    free_index,
+    free_select,
     alloc_valid,
     alloc_id,
     alloc_tag,
@@ -34,18 +32,16 @@ module iocb_order_table_read_entry #(
   `include "iocb_defs.vh"
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
-  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam LISTS = 3;
   localparam LIST_ID = 0;
   localparam LIST_TAG = 1;
   localparam LIST_LINE = 2;
   localparam LIST_INDEX_WIDTH = LISTS * WT_INDEX_WIDTH;
-  localparam [RT_INDEX_WIDTH-1:0] OWN_INDEX = ENTRY[RT_INDEX_WIDTH-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire free_valid;
-  input wire [RT_INDEX_WIDTH-1:0] free_index;
+  input wire free_select;  // rt_free_index names this row
   input wire alloc_valid;
   input wire [ID_WIDTH-1:0] alloc_id;
   input wire [IOCB_TAG_WIDTH-1:0] alloc_tag;
@@ -77,8 +73,6 @@ module iocb_order_table_read_entry #(
   reg [WT_INDEX_WIDTH-1:0] wait_index_reg;
   reg line_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] line_index_reg;
-  reg may_issue_reg;
-  reg order_point_reg;
 
   reg active_next;
   reg relaxed_next;
@@ -90,19 +84,38 @@ module iocb_order_table_read_entry #(
 
   wire head;
   wire allocating;
+  wire wait_leaving;
+  wire line_leaving;
+  wire wait_open;
+  wire line_open;
+  wire may_issue_now;
+  wire order_point_now;
 
-  assign head = free_valid && free_index == OWN_INDEX;
+  assign head = free_valid && free_select;
   assign allocating = alloc_valid && head;
+  assign wait_leaving = unlink_valid && wait_valid_reg && wait_index_reg == unlink_index;
+  assign line_leaving = unlink_valid && line_valid_reg && line_index_reg == unlink_index;
+  assign wait_open = !wait_leaving ? wait_valid_reg :
+      ido_reg ? unlink_pred_valid[LIST_TAG] : unlink_pred_valid[LIST_ID];
+  assign line_open = line_leaving ? unlink_pred_valid[LIST_LINE] : line_valid_reg;
 
   // POINTER STEPS
   always @* begin
     active_next = active_reg;
     relaxed_next = relaxed_reg;
     ido_next = ido_reg;
-    wait_valid_next = wait_valid_reg;
+    wait_valid_next = wait_open;
     wait_index_next = wait_index_reg;
-    line_valid_next = line_valid_reg;
+    line_valid_next = line_open;
     line_index_next = line_index_reg;
+
+    if (wait_leaving) begin
+      wait_index_next = ido_reg ? unlink_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+          unlink_pred_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+    end
+    if (line_leaving) begin
+      line_index_next = unlink_pred_index[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+    end
 
     if (allocating) begin
       active_next = 1'b1;
@@ -112,26 +125,9 @@ module iocb_order_table_read_entry #(
       wait_index_next = alloc_wait_index;
       line_valid_next = alloc_line_valid;
       line_index_next = alloc_line_index;
-    end else begin
+    end else if (head) begin
       // A tracker at the head of the free list holds no read.
-      if (head) begin
-        active_next = 1'b0;
-      end
-
-      if (unlink_valid && wait_valid_reg && wait_index_reg == unlink_index) begin
-        if (ido_reg) begin
-          wait_valid_next = unlink_pred_valid[LIST_TAG];
-          wait_index_next = unlink_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-        end else begin
-          wait_valid_next = unlink_pred_valid[LIST_ID];
-          wait_index_next = unlink_pred_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-        end
-      end
-
-      if (unlink_valid && line_valid_reg && line_index_reg == unlink_index) begin
-        line_valid_next = unlink_pred_valid[LIST_LINE];
-        line_index_next = unlink_pred_index[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-      end
+      active_next = 1'b0;
     end
   end
 
@@ -144,8 +140,6 @@ module iocb_order_table_read_entry #(
       ido_reg <= 1'b0;
       wait_valid_reg <= 1'b0;
       line_valid_reg <= 1'b0;
-      may_issue_reg <= 1'b0;
-      order_point_reg <= 1'b0;
     end else begin
       active_reg <= active_next;
       if (allocating) begin
@@ -156,8 +150,6 @@ module iocb_order_table_read_entry #(
       ido_reg <= ido_next;
       wait_valid_reg <= wait_valid_next;
       line_valid_reg <= line_valid_next;
-      may_issue_reg <= active_next && !line_valid_next;
-      order_point_reg <= active_next && (relaxed_next || !wait_valid_next);
     end
   end
 
@@ -167,12 +159,17 @@ module iocb_order_table_read_entry #(
   end
 
   // OUTPUTS
-  // In the allocation cycle the new read's bits come from the link stage, so
-  // the read tracker can send an idle read at once.
+  // The write unlinked in this cycle retired one cycle earlier, so its
+  // unlink is forwarded here. In the allocation cycle the new read's bits
+  // come from the link stage, so the read tracker can send an idle read at
+  // once.
+  assign may_issue_now = active_reg && !line_open;
+  assign order_point_now = active_reg && (relaxed_reg || !wait_open);
+
   assign id = id_reg;
   assign tag = tag_reg;
-  assign may_issue = allocating ? alloc_may_issue : may_issue_reg;
-  assign may_issue_stored = may_issue_reg;
-  assign order_point = allocating ? alloc_order_point : order_point_reg;
+  assign may_issue = allocating ? alloc_may_issue : may_issue_now;
+  assign may_issue_stored = may_issue_now;
+  assign order_point = allocating ? alloc_order_point : order_point_now;
 
 endmodule

@@ -2,11 +2,11 @@
 module iocb_order_table_write_entry #(
     parameter ADDR_WIDTH = 48,
     parameter ID_WIDTH = 8,
-    parameter WRITE_TRACKERS = 128,
-    parameter ENTRY = 0
+    parameter WRITE_TRACKERS = 128
 ) (
     clk,
     rst_n,
+    own_index,
     entry_line,
     barrier_blocked,
     write_key_valid,
@@ -14,7 +14,6 @@ module iocb_order_table_write_entry #(
     write_key_tag,
     write_key_line,
     write_bypass,
-    write_bypass_index,
     read_key_valid,
     read_key_id,
     read_key_tag,
@@ -25,10 +24,10 @@ module iocb_order_table_write_entry #(
     read_table_line,
     read_bypass_wait,
     read_bypass_line,
-    read_bypass_index,
     read_found_ido,
     read_frontier,
     link_valid,
+    link_select,
     link_index,
     link_id,
     link_tag,
@@ -40,7 +39,9 @@ module iocb_order_table_write_entry #(
     link_pred_stamp,
     link_pred_aged,
     link_chainable,
+    link_behind,
     unlink_valid,
+    unlink_self,
     unlink_index,
     unlink_pred_valid,
     unlink_pred_index,
@@ -85,10 +86,10 @@ module iocb_order_table_write_entry #(
   localparam LIST_LINE = 2;
   localparam LIST_INDEX_WIDTH = LISTS * WT_INDEX_WIDTH;
   localparam LIST_STAMP_WIDTH = LISTS * IOCB_STAMP_WIDTH;
-  localparam [WT_INDEX_WIDTH-1:0] OWN_INDEX = ENTRY[WT_INDEX_WIDTH-1:0];
 
   input wire clk;
   input wire rst_n;
+  input wire [WT_INDEX_WIDTH-1:0] own_index;  // tied at the instance
   input wire [LINE_ADDR_WIDTH-1:0] entry_line;  // from the write tracker
   input wire barrier_blocked;
   input wire write_key_valid;
@@ -96,7 +97,6 @@ module iocb_order_table_write_entry #(
   input wire [IOCB_TAG_WIDTH-1:0] write_key_tag;
   input wire [LINE_ADDR_WIDTH-1:0] write_key_line;
   input wire [LISTS-1:0] write_bypass;
-  input wire [WT_INDEX_WIDTH-1:0] write_bypass_index;
   input wire read_key_valid;
   input wire [ID_WIDTH-1:0] read_key_id;
   input wire [IOCB_TAG_WIDTH-1:0] read_key_tag;
@@ -107,10 +107,10 @@ module iocb_order_table_write_entry #(
   input wire read_table_line;
   input wire read_bypass_wait;
   input wire read_bypass_line;
-  input wire [WT_INDEX_WIDTH-1:0] read_bypass_index;
   input wire read_found_ido;
   input wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
   input wire link_valid;
+  input wire link_select;  // link_index names this row
   input wire [WT_INDEX_WIDTH-1:0] link_index;
   input wire [ID_WIDTH-1:0] link_id;
   input wire [IOCB_TAG_WIDTH-1:0] link_tag;
@@ -122,7 +122,9 @@ module iocb_order_table_write_entry #(
   input wire [LIST_STAMP_WIDTH-1:0] link_pred_stamp;
   input wire [LISTS-1:0] link_pred_aged;
   input wire [LISTS-1:0] link_chainable;
+  input wire [LISTS-1:0] link_behind;  // the new write follows this row
   input wire unlink_valid;
+  input wire unlink_self;
   input wire [WT_INDEX_WIDTH-1:0] unlink_index;
   input wire [LISTS-1:0] unlink_pred_valid;
   input wire [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
@@ -231,7 +233,7 @@ module iocb_order_table_write_entry #(
   assign write_id_match = id_reg == write_key_id;
   assign write_tag_match = tag_reg == write_key_tag;
   assign write_line_match = entry_line == write_key_line;
-  assign write_bypass_select = write_bypass_index == OWN_INDEX;
+  assign write_bypass_select = link_select;
 
   always @* begin
     write_table_hit[LIST_ID] = write_id_match;
@@ -279,7 +281,7 @@ module iocb_order_table_write_entry #(
   assign tag_pred_older = pred_aged_reg[LIST_TAG] || stamp_older(tag_pred_stamp, read_key_stamp);
   assign wait_pred_older = read_key_ido ? tag_pred_older : id_pred_older;
   assign line_pred_older = pred_aged_reg[LIST_LINE] || stamp_older(line_pred_stamp, read_key_stamp);
-  assign read_bypass_select = read_bypass_index == OWN_INDEX;
+  assign read_bypass_select = link_select;
 
   assign read_tail_wait = read_bypass_wait ? read_bypass_select :
       (read_table_wait && on_read_wait_list && wait_tail && older_than_read);
@@ -319,7 +321,7 @@ module iocb_order_table_write_entry #(
     for (forward_list = 0; forward_list < LISTS; forward_list = forward_list + 1) begin
       forward_valid[forward_list] = live_reg || pred_valid_reg[forward_list];
       forward_index[forward_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
-          live_reg ? OWN_INDEX : pred_index_reg[forward_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+          live_reg ? own_index : pred_index_reg[forward_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
       forward_stamp[forward_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
           live_reg ? stamp_reg : pred_stamp_reg[forward_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
       forward_aged[forward_list] = live_reg ? aged_reg : pred_aged_reg[forward_list];
@@ -363,15 +365,27 @@ module iocb_order_table_write_entry #(
       ({WT_INDEX_WIDTH{read_bound_line_reg}} & pred_line_index);
 
   // NEXT STATE
+  // The unlink of a retire is applied one cycle after wt_retire. Until then
+  // the row and its neighbours hold the old pointers, and the outputs below
+  // show them with the unlink already made.
   wire is_new;
-  wire unlink_self;
-  reg pred_leaving;
-  reg succ_leaving;
-  reg [IOCB_STAMP_WIDTH-1:0] carried_stamp;
+  reg [LISTS-1:0] pred_leaving;
+  reg [LISTS-1:0] succ_leaving;
+  reg [LISTS-1:0] pred_aged_now;
   integer list;
 
-  assign is_new = link_valid && link_index == OWN_INDEX;
-  assign unlink_self = unlink_valid && unlink_index == OWN_INDEX;
+  assign is_new = link_valid && link_select;
+
+  always @* begin
+    for (list = 0; list < LISTS; list = list + 1) begin
+      pred_leaving[list] = live_reg && unlink_valid && pred_valid_reg[list] &&
+          pred_index_reg[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
+      succ_leaving[list] = live_reg && unlink_valid && succ_valid_reg[list] &&
+          succ_index_reg[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
+      pred_aged_now[list] = pred_aged_reg[list] ||
+          aging(pred_stamp_reg[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]);
+    end
+  end
 
   always @* begin
     live_next = live_reg;
@@ -384,40 +398,31 @@ module iocb_order_table_write_entry #(
     pred_valid_next = pred_valid_reg;
     pred_index_next = pred_index_reg;
     pred_stamp_next = pred_stamp_reg;
+    pred_aged_next = pred_aged_now;
     succ_valid_next = succ_valid_reg;
     succ_index_next = succ_index_reg;
     succ_chainable_next = succ_chainable_reg;
     tail_next = tail_reg;
 
     for (list = 0; list < LISTS; list = list + 1) begin
-      pred_leaving = live_reg && unlink_valid && pred_valid_reg[list] &&
-          pred_index_reg[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
-      succ_leaving = live_reg && unlink_valid && succ_valid_reg[list] &&
-          succ_index_reg[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
-
       // predecessor leaves
-      if (pred_leaving) begin
-        carried_stamp = unlink_pred_stamp[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
+      if (pred_leaving[list]) begin
         pred_valid_next[list] = unlink_pred_valid[list];
         pred_index_next[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
             unlink_pred_index[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-        pred_stamp_next[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] = carried_stamp;
+        pred_stamp_next[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
+            unlink_pred_stamp[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
         pred_aged_next[list] = unlink_pred_aged[list];
-      end else begin
-        carried_stamp = pred_stamp_reg[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
-        pred_aged_next[list] = pred_aged_reg[list];
       end
-      pred_aged_next[list] = pred_aged_next[list] || aging(carried_stamp);
 
       // A new write behind this one wins over a successor leaving in the same
       // cycle, because the link has already stepped past the leaving write.
-      if (link_valid && link_pred_valid[list] &&
-          link_pred_index[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == OWN_INDEX) begin
+      if (link_behind[list]) begin
         succ_valid_next[list] = 1'b1;
         succ_index_next[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] = link_index;
         succ_chainable_next[list] = link_chainable[list];
         tail_next[list] = 1'b0;
-      end else if (succ_leaving) begin
+      end else if (succ_leaving[list]) begin
         succ_valid_next[list] = unlink_succ_valid[list];
         succ_index_next[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
             unlink_succ_index[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
@@ -492,40 +497,59 @@ module iocb_order_table_write_entry #(
   end
 
   // ELIGIBILITY
-  reg may_request_reg;
-  reg may_commit_reg;
-  reg chain_valid_reg;
-  reg [WT_INDEX_WIDTH-1:0] chain_index_reg;
+  // Taken from the registers with the pending unlink forwarded, so a write
+  // sees its predecessor gone in the cycle after that write retires and the
+  // commit chain keeps its line rate. A row that retired in the last cycle
+  // is already shown as gone.
+  reg blocked_reg;
+  reg [LISTS-1:0] pred_open;
+  wire present;
   wire waits_on_tag;
+  wire id_succ_open;
+  wire tag_succ_open;
+  wire [WT_INDEX_WIDTH-1:0] id_succ_index;
+  wire [WT_INDEX_WIDTH-1:0] tag_succ_index;
   wire chain_from_id;
   wire chain_from_tag;
 
-  assign waits_on_tag = ido_next;
-  assign chain_from_id = succ_valid_next[LIST_ID] && succ_chainable_next[LIST_ID] &&
-      !pred_valid_next[LIST_ID];
-  assign chain_from_tag = succ_valid_next[LIST_TAG] && succ_chainable_next[LIST_TAG] &&
-      !pred_valid_next[LIST_TAG];
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      may_request_reg <= 1'b0;
-      may_commit_reg  <= 1'b0;
-      chain_valid_reg <= 1'b0;
-      chain_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+      blocked_reg <= 1'b0;
     end else begin
-      may_request_reg <= live_next && !pred_valid_next[LIST_LINE] && !barrier_blocked;
-      may_commit_reg <= live_next && !barrier_blocked &&
-          (relaxed_next || !(waits_on_tag ? pred_valid_next[LIST_TAG] : pred_valid_next[LIST_ID]));
-      chain_valid_reg <= live_next && (chain_from_id || chain_from_tag);
-      if (live_next && chain_from_id) begin
-        chain_index_reg <= succ_index_next[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-      end else if (live_next && chain_from_tag) begin
-        chain_index_reg <= succ_index_next[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-      end else begin
-        chain_index_reg <= {WT_INDEX_WIDTH{1'b0}};
-      end
+      blocked_reg <= barrier_blocked;
     end
   end
+
+  always @* begin
+    for (list = 0; list < LISTS; list = list + 1) begin
+      pred_open[list] = pred_leaving[list] ? unlink_pred_valid[list] : pred_valid_reg[list];
+    end
+  end
+
+  assign id_succ_open = succ_leaving[LIST_ID] ?
+      unlink_succ_valid[LIST_ID] && unlink_succ_chainable[LIST_ID] :
+      succ_valid_reg[LIST_ID] && succ_chainable_reg[LIST_ID];
+  assign tag_succ_open = succ_leaving[LIST_TAG] ?
+      unlink_succ_valid[LIST_TAG] && unlink_succ_chainable[LIST_TAG] :
+      succ_valid_reg[LIST_TAG] && succ_chainable_reg[LIST_TAG];
+  assign id_succ_index = succ_leaving[LIST_ID] ?
+      unlink_succ_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+      succ_index_reg[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  assign tag_succ_index = succ_leaving[LIST_TAG] ?
+      unlink_succ_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+      succ_index_reg[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+
+  assign present = live_reg && !unlink_self;
+  assign waits_on_tag = ido_reg;
+  assign chain_from_id = present && id_succ_open && !pred_open[LIST_ID];
+  assign chain_from_tag = present && tag_succ_open && !pred_open[LIST_TAG];
+
+  assign may_request = present && !pred_open[LIST_LINE] && !blocked_reg;
+  assign may_commit = present && !blocked_reg &&
+      (relaxed_reg || !(waits_on_tag ? pred_open[LIST_TAG] : pred_open[LIST_ID]));
+  assign chain_valid = chain_from_id || chain_from_tag;
+  assign chain_index = chain_from_id ? id_succ_index :
+      chain_from_tag ? tag_succ_index : {WT_INDEX_WIDTH{1'b0}};
 
   // OUTPUTS
   assign live = live_reg;
@@ -534,14 +558,10 @@ module iocb_order_table_write_entry #(
   assign pred_valid = pred_valid_reg;
   assign pred_index = pred_index_reg;
   assign pred_stamp = pred_stamp_reg;
-  assign pred_aged = pred_aged_reg;
+  assign pred_aged = pred_aged_now;
   assign succ_valid = succ_valid_reg;
   assign succ_index = succ_index_reg;
   assign succ_chainable = succ_chainable_reg;
   assign tail = tail_reg;
-  assign may_request = may_request_reg;
-  assign may_commit = may_commit_reg;
-  assign chain_valid = chain_valid_reg;
-  assign chain_index = chain_index_reg;
 
 endmodule

@@ -2,14 +2,14 @@
 splitnets on
 
 [gold]
-read_slang -I ../../rtl/include --top iocb_order_table -G ADDR_WIDTH=8 -G ID_WIDTH=2 -G WRITE_TRACKERS=2 -G READ_TRACKERS=2 -G B_BURSTS=2 -G R_BURSTS=2 gold/iocb_order_table_write_entry.v gold/iocb_order_table_read_entry.v gold/iocb_order_table.v
+read_slang -I ../../rtl/include --top iocb_order_table -G ADDR_WIDTH=8 -G ID_WIDTH=2 -G WRITE_TRACKERS=2 -G READ_TRACKERS=2 -G B_BURSTS=2 -G R_BURSTS=2 gold/iocb_order_table_write_entry.v gold/iocb_order_table_read_entry.v gold/iocb_order_table_rows.v gold/iocb_order_table.v
 hierarchy -check -top iocb_order_table
 proc
 flatten
 rename -top iocb_order_table
 
 [gate]
-read_slang -I ../../rtl/include --top iocb_order_table -G ADDR_WIDTH=8 -G ID_WIDTH=2 -G WRITE_TRACKERS=2 -G READ_TRACKERS=2 -G B_BURSTS=2 -G R_BURSTS=2 gate/iocb_order_table_write_entry.v gate/iocb_order_table_read_entry.v gate/iocb_order_table.v
+read_slang -I ../../rtl/include --top iocb_order_table -G ADDR_WIDTH=8 -G ID_WIDTH=2 -G WRITE_TRACKERS=2 -G READ_TRACKERS=2 -G B_BURSTS=2 -G R_BURSTS=2 gate/iocb_order_table_write_entry.v gate/iocb_order_table_read_entry.v gate/iocb_order_table_rows.v gate/iocb_order_table.v
 hierarchy -check -top iocb_order_table
 proc
 flatten
