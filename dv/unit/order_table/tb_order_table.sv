@@ -1471,6 +1471,56 @@ module tb_order_table #(
     wait_quiet();
   endtask
 
+  // A retire is unlinked one cycle after wt_retire. A strict stream must
+  // still retire on consecutive cycles through the chain, and a read
+  // allocated in the cycle after its write retired must see it gone.
+  task automatic case_retire_pending();
+    burst_item stream;
+    longint chained_before;
+    bit seen_after_retire;
+    $display("case retire_pending");
+    stream = add_write(4, 0, 1'b0, 1'b0, LINE_A, 4, 1'b1);
+    wait_handed(stream);
+    wait_cycles(4);
+    chained_before = chained_retires;
+    stream.hold = 1'b0;
+    wait_retired(stream);
+    expect_true(chained_retires - chained_before == 3,
+                $sformatf("retire_pending: %0d of 3 successors chained",
+                          chained_retires - chained_before));
+    wait_quiet();
+
+    seen_after_retire = 1'b0;
+    for (int offset = 0; offset < 4; offset++) begin
+      burst_item write;
+      burst_item read;
+      longint retire_cycle;
+      write = add_write(5, 0, 1'b0, 1'b0, LINE_B, 1, 1'b1);
+      wait_handed(write);
+      wait_cycles(4);
+      read_gate = 1'b0;
+      read = add_read(5, 0, 1'b0, 1'b0, LINE_B, 1);
+      wait_cycles(1);
+      read_gate = 1'b1;
+      wait_cycles(offset);
+      force_retire = write.writes[0];
+      wait_allocated(read);
+      wait_cycles(2);
+      retire_cycle = write_freed_cycle[write_index(write, 0)];
+      if (read.reads[0].alloc_cycle == retire_cycle + 1) seen_after_retire = 1'b1;
+      wait_quiet();
+    end
+    expect_true(seen_after_retire,
+                "retire_pending: no read allocated in the cycle after its write retired");
+  endtask
+
+  task automatic run_retire();
+    directed_knobs();
+    case_retire_pending();
+    case_freed_during_compare();
+    case_retire_steps();
+  endtask
+
   task automatic run_directed();
     directed_knobs();
     case_same_line();
@@ -1645,6 +1695,7 @@ module tb_order_table #(
       "directed": run_directed();
       "wrap": run_wrap();
       "barrier": run_barrier();
+      "retire": run_retire();
       "random": run_random(bursts, reset_at);
       default: fail($sformatf("unknown test %s", test));
     endcase
