@@ -27,7 +27,8 @@ Units
      - none
      - region compare for the AW and AR queue heads
    * - ``iocb_order_table``
-     - ``iocb_order_table_write_entry``, ``iocb_order_table_read_entry``
+     - ``iocb_order_table_write_entry``, ``iocb_order_table_read_entry``,
+       ``iocb_order_table_rows``
      - allocation compare and link, ID and ID-and-tag lists, same-line links,
        read pointers, commit eligibility, chain successors
    * - ``iocb_write_tracker``
@@ -134,6 +135,21 @@ while an older write is still live. Writes are held while a barrier is in the
 link stage, so ``bar_alloc`` and ``wt_alloc`` never pulse together. A device
 write is held while an older device read has not had its ``rt_alloc``, so the
 maintenance unit sees device allocations in acceptance order.
+
+The table registers ``wt_retire`` and unlinks the write in the next cycle,
+which keeps the write tracker's commit choice out of the unlink select over
+every row. In that cycle the retired row is still linked. Every output that
+depends on it (``wt_may_request``, ``wt_may_commit``, the chain successors,
+``rt_may_issue`` and ``rt_order_point``) is taken from the row registers with
+the pending unlink applied, so the outputs show a retire in the next cycle as
+before and the commit chain runs at one write per cycle. A write link or read
+link that finds the pending row steps to its predecessor. The decoded retire
+index (``unlink_onehot_reg``) selects the row for the unlink and marks the
+leaving row in its own entry.
+
+Every write and read entry is one module. An entry gets its own index on a
+port tied at the instance, and the table decodes the link, predecessor,
+retire and free-list indices once and hands each row its select bit.
 
 Stamps count AR bursts only. An AR carries its own number, and an AW carries
 the number of the last AR accepted before it, so a write is older than a read
@@ -861,7 +877,9 @@ barrier's burst index to the maintenance unit.
 Ordering state
 ~~~~~~~~~~~~~~
 
-The ordering table drives registered vectors, one bit per tracker.
+The ordering table drives one bit per tracker. The bits come from registers
+through a short correction for the write that retired in the previous cycle,
+whose unlink is still pending.
 
 * ``wt_may_request``: no older live write to the same line and no unfinished
   barrier ahead. A write asks for ownership only with this bit set.

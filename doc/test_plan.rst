@@ -25,8 +25,13 @@ Unit testbenches
   and free reads. The testbench keeps its own stream order and checks
   ``wt_may_request``, ``wt_may_commit``, the chain successors,
   ``rt_may_issue`` and ``rt_order_point`` every cycle. It runs directed cases,
-  random traffic with a reset in mid-traffic, a stamp wrap case and a barrier
-  case.
+  random traffic with a reset in mid-traffic, a stamp wrap case, a barrier
+  case and a retire case. The retire case covers the unlink that lands one
+  cycle after ``wt_retire``. A strict stream of four writes must retire on
+  four consecutive cycles through the chain, and a read is allocated at
+  offsets around the retire of the write it waits on until one allocation
+  falls in the cycle after that retire, where ``rt_may_issue`` and
+  ``rt_order_point`` must already show the write gone.
 * Write tracker (``dv/unit/write_tracker``). An ordering table stand-in keeps
   stream order. A home stand-in grants, retries, sends credit grants, returns
   grants in reverse order and injects grant errors, data poison and completion
@@ -121,8 +126,9 @@ Tests
        steals
    * - ordering table
      - order_table_directed_*, order_table_random_*, order_table_reset_small,
-       order_table_wrap_*, order_table_barrier_*
-     - directed cases, random with reset, stamp wrap, barrier limits
+       order_table_wrap_*, order_table_barrier_*, order_table_retire_*
+     - directed cases, random with reset, stamp wrap, barrier limits, the
+       pending unlink after a retire
    * - write tracker
      - wt_smoke_small, wt_random_*
      - merge, poison, commit order and retire under random grants, retries,
