@@ -373,17 +373,19 @@ module iocb_order_table_write_entry #(
   reg [LISTS-1:0] succ_leaving;
   reg [LISTS-1:0] pred_aged_now;
   integer list;
+  integer leave_list;
+  integer open_list;
 
   assign is_new = link_valid && link_select;
 
   always @* begin
-    for (list = 0; list < LISTS; list = list + 1) begin
-      pred_leaving[list] = live_reg && unlink_valid && pred_valid_reg[list] &&
-          pred_index_reg[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
-      succ_leaving[list] = live_reg && unlink_valid && succ_valid_reg[list] &&
-          succ_index_reg[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
-      pred_aged_now[list] = pred_aged_reg[list] ||
-          aging(pred_stamp_reg[list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]);
+    for (leave_list = 0; leave_list < LISTS; leave_list = leave_list + 1) begin
+      pred_leaving[leave_list] = live_reg && unlink_valid && pred_valid_reg[leave_list] &&
+          pred_index_reg[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
+      succ_leaving[leave_list] = live_reg && unlink_valid && succ_valid_reg[leave_list] &&
+          succ_index_reg[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index;
+      pred_aged_now[leave_list] = pred_aged_reg[leave_list] ||
+          aging(pred_stamp_reg[leave_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]);
     end
   end
 
@@ -521,8 +523,8 @@ module iocb_order_table_write_entry #(
   end
 
   always @* begin
-    for (list = 0; list < LISTS; list = list + 1) begin
-      pred_open[list] = pred_leaving[list] ? unlink_pred_valid[list] : pred_valid_reg[list];
+    for (open_list = 0; open_list < LISTS; open_list = open_list + 1) begin
+      pred_open[open_list] = pred_leaving[open_list] ? unlink_pred_valid[open_list] : pred_valid_reg[open_list];
     end
   end
 
