@@ -264,6 +264,7 @@ module iocb_order_table #(
   wire write_is_barrier;
   wire write_is_device;
   wire write_is_atomic;
+  wire atomic_ready;
   wire atomic_alloc;
   wire read_is_device;
   wire read_take;
@@ -299,13 +300,17 @@ module iocb_order_table #(
   // An atomic takes its read tracker in the transfer cycle, so it waits while
   // a read in the link stage holds the read free list. The front end keeps it
   // away from the middle of a read burst.
+  // The front end refuses atomics in device regions, so the device hold is
+  // left out of an atomic's ready. This keeps the read line's stamp compare
+  // off the read allocation.
+  assign atomic_ready = wt_free_valid && !barrier_in_link && rt_free_valid &&
+      !read_link_valid_reg && !s_wline_hold;
   assign s_wline_ready = write_is_barrier ? !barrier_waiting :
-      (wt_free_valid && !barrier_in_link && !device_hold &&
-       (!write_is_atomic || (rt_free_valid && !read_link_valid_reg && !s_wline_hold)));
+      write_is_atomic ? atomic_ready : (wt_free_valid && !barrier_in_link && !device_hold);
   assign s_rline_ready = rt_free_valid && !s_rline_hold;
   assign write_take = s_wline_valid && s_wline_ready;
   assign write_alloc = write_take && !write_is_barrier;
-  assign atomic_alloc = write_take && write_is_atomic;
+  assign atomic_alloc = s_wline_valid && write_is_atomic && atomic_ready;
   assign s_wline_index = wt_free_index;
 
   // WRITE ALLOCATION

@@ -354,7 +354,10 @@ module tb_order_table #(
       burst.opcode = IOCB_AXOP_BARRIER;
       burst.lines.push_back(0);
     end else begin
-      if (write && percent() < 3) burst.opcode = IOCB_AXOP_ATOMIC_ADD + 4'($urandom_range(2, 0));
+      // The front end refuses atomics in device regions.
+      if (write && percent() < 3 && burst.rtype != IOCB_RTYPE_DEVICE) begin
+        burst.opcode = IOCB_AXOP_ATOMIC_ADD + 4'($urandom_range(2, 0));
+      end
       if (!write && percent() < 3) burst.opcode = IOCB_AXOP_CLEAN + 4'($urandom_range(1, 0));
       lines = $urandom_range(max_lines, 1);
       for (int line = 0; line < lines; line++) begin
@@ -472,7 +475,7 @@ module tb_order_table #(
       barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
       atomic = is_atomic(s_wline_opcode);
       device_hold = 1'b0;
-      if (!barrier && s_wline_rtype == IOCB_RTYPE_DEVICE) begin
+      if (!barrier && !atomic && s_wline_rtype == IOCB_RTYPE_DEVICE) begin
         foreach (reads_waiting[position]) begin
           if (reads_waiting[position].source.rtype == IOCB_RTYPE_DEVICE) device_hold = 1'b1;
         end
