@@ -134,7 +134,10 @@ Masking the freed tracker alone is not enough when a relaxed tail retires
 while an older write is still live. Writes are held while a barrier is in the
 link stage, so ``bar_alloc`` and ``wt_alloc`` never pulse together. A device
 write is held while an older device read has not had its ``rt_alloc``, so the
-maintenance unit sees device allocations in acceptance order.
+maintenance unit sees device allocations in acceptance order. The front end
+refuses atomics in device regions, so an atomic's ready leaves the device
+hold out. This keeps the stamp compare of a read line off the read
+allocation that an atomic makes in the transfer cycle.
 
 The table registers ``wt_retire`` and unlinks the write in the next cycle,
 which keeps the write tracker's commit choice out of the unlink select over
@@ -602,12 +605,15 @@ Two paths are short of the aim:
   path starts at the data credit count of the fabric port in the first run
   and at ``dev_go_index`` of the maintenance unit now. Both run through the
   commit choice into ``wt_retire``, then through the ordering table's unlink
-  select over every row into a write entry. We tried unlinking one cycle
-  after ``wt_retire``, which takes the unlink select off this path. It broke
-  the commit chain, because a chain successor is only offered once its
-  predecessor has left the table, and the ordered write rate of the full
-  build fell to 54% (``make test-top_write_bandwidth_full``). The change was
-  taken back before it was synthesized.
+  select over every row into a write entry. A first attempt at unlinking one
+  cycle after ``wt_retire`` broke the commit chain, and the ordered write
+  rate of the full build fell to 54% (``make test-top_write_bandwidth_full``).
+  The table now registers ``wt_retire`` and forwards the pending unlink to
+  its outputs (see Allocation), so this path ends at the retire register.
+  The full build's ordered write rate is back at 97.6% and the idle read
+  latency at 4.0 cycles (``make test-top_write_bandwidth_full`` and
+  ``make test-top_read_latency_full``). The whole top has not been
+  synthesized again since.
 * ``u_read_tracker``, at +127.1 ps in the first run and +331.2 ps now. The
   path ran from the AR splitter through the ordering table's read take and
   the allocation bypass of ``rt_may_issue`` into the read request pick and the
@@ -615,6 +621,32 @@ Two paths are short of the aim:
   no allocation bypass, so the pick starts at registers. The bypass still
   serves ``rt_alloc``. The worst path now starts at the AR splitter
   (``m_line_stamp``) and still ends at the mask RAM read register.
+
+The ordering table was also synthesized alone, with every port budgeted
+600 ps in and 600 ps out.
+
+.. list-table:: Ordering table alone, ASAP7 slow corner, 2.222 ns
+   :header-rows: 1
+   :widths: 24 12 10 14 26 14
+
+   * - Build and RTL
+     - Cells
+     - Flops
+     - Worst setup slack
+     - Worst path (start to end)
+     - Measured by
+   * - mid, pending unlink, atomic ready still with the device hold
+     - 37,446
+     - 3,317
+     - +265.0 ps
+     - ``s_rline_stamp[6]`` to ``rt_order_point[23]``
+     - ``make synth-unit-mid-order_table``
+
+The worst mid path runs from the read line stamp through the device hold and
+an atomic's ready into the read allocation and out on ``rt_order_point``.
+Every register-to-register path had at least +866 ps. The atomic ready no
+longer waits on the device hold, which takes the stamp compare off this path,
+but the table has not been synthesized again since that change.
 
 Line data is kept in macros wherever a RAM holds it. The write-back queues
 (3 entries each), the R output FIFO (3 entries) and the W and R skid buffers
