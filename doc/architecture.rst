@@ -644,7 +644,7 @@ The ordering table was also synthesized alone, with every port budgeted
 
 The worst mid path runs from the read line stamp through the device hold and
 an atomic's ready into the read allocation and out on ``rt_order_point``.
-Every register-to-register path had at least +866 ps. The atomic ready no
+Every path that ends at a flop had at least +866.2 ps. The atomic ready no
 longer waits on the device hold, which takes the stamp compare off this path,
 but the table has not been synthesized again since that change.
 
