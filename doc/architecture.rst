@@ -646,7 +646,10 @@ The worst mid path runs from the read line stamp through the device hold and
 an atomic's ready into the read allocation and out on ``rt_order_point``.
 Every path that ends at a flop had at least +866.2 ps. The atomic ready no
 longer waits on the device hold, which takes the stamp compare off this path,
-but the table has not been synthesized again since that change.
+but the table has not been synthesized again since that change. A full run
+of the table alone was stopped after about 50 minutes in the ABC mapping of
+the table's own level, which holds the 256 flattened read entries, so the
+full build has no unit figures of the current RTL.
 
 Line data is kept in macros wherever a RAM holds it. The write-back queues
 (3 entries each), the R output FIFO (3 entries) and the W and R skid buffers
