@@ -354,7 +354,10 @@ module tb_order_table #(
       burst.opcode = IOCB_AXOP_BARRIER;
       burst.lines.push_back(0);
     end else begin
-      if (write && percent() < 3) burst.opcode = IOCB_AXOP_ATOMIC_ADD + 4'($urandom_range(2, 0));
+      // The front end refuses atomics in device regions.
+      if (write && percent() < 3 && burst.rtype != IOCB_RTYPE_DEVICE) begin
+        burst.opcode = IOCB_AXOP_ATOMIC_ADD + 4'($urandom_range(2, 0));
+      end
       if (!write && percent() < 3) burst.opcode = IOCB_AXOP_CLEAN + 4'($urandom_range(1, 0));
       lines = $urandom_range(max_lines, 1);
       for (int line = 0; line < lines; line++) begin
@@ -472,7 +475,7 @@ module tb_order_table #(
       barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
       atomic = is_atomic(s_wline_opcode);
       device_hold = 1'b0;
-      if (!barrier && s_wline_rtype == IOCB_RTYPE_DEVICE) begin
+      if (!barrier && !atomic && s_wline_rtype == IOCB_RTYPE_DEVICE) begin
         foreach (reads_waiting[position]) begin
           if (reads_waiting[position].source.rtype == IOCB_RTYPE_DEVICE) device_hold = 1'b1;
         end
@@ -1471,6 +1474,56 @@ module tb_order_table #(
     wait_quiet();
   endtask
 
+  // A retire is unlinked one cycle after wt_retire. A strict stream must
+  // still retire on consecutive cycles through the chain, and a read
+  // allocated in the cycle after its write retired must see it gone.
+  task automatic case_retire_pending();
+    burst_item stream;
+    longint chained_before;
+    bit seen_after_retire;
+    $display("case retire_pending");
+    stream = add_write(4, 0, 1'b0, 1'b0, LINE_A, 4, 1'b1);
+    wait_handed(stream);
+    wait_cycles(4);
+    chained_before = chained_retires;
+    stream.hold = 1'b0;
+    wait_retired(stream);
+    expect_true(chained_retires - chained_before == 3,
+                $sformatf("retire_pending: %0d of 3 successors chained",
+                          chained_retires - chained_before));
+    wait_quiet();
+
+    seen_after_retire = 1'b0;
+    for (int offset = 0; offset < 4; offset++) begin
+      burst_item write;
+      burst_item read;
+      longint retire_cycle;
+      write = add_write(5, 0, 1'b0, 1'b0, LINE_B, 1, 1'b1);
+      wait_handed(write);
+      wait_cycles(4);
+      read_gate = 1'b0;
+      read = add_read(5, 0, 1'b0, 1'b0, LINE_B, 1);
+      wait_cycles(1);
+      read_gate = 1'b1;
+      wait_cycles(offset);
+      force_retire = write.writes[0];
+      wait_allocated(read);
+      wait_cycles(2);
+      retire_cycle = write_freed_cycle[write_index(write, 0)];
+      if (read.reads[0].alloc_cycle == retire_cycle + 1) seen_after_retire = 1'b1;
+      wait_quiet();
+    end
+    expect_true(seen_after_retire,
+                "retire_pending: no read allocated in the cycle after its write retired");
+  endtask
+
+  task automatic run_retire();
+    directed_knobs();
+    case_retire_pending();
+    case_freed_during_compare();
+    case_retire_steps();
+  endtask
+
   task automatic run_directed();
     directed_knobs();
     case_same_line();
@@ -1645,6 +1698,7 @@ module tb_order_table #(
       "directed": run_directed();
       "wrap": run_wrap();
       "barrier": run_barrier();
+      "retire": run_retire();
       "random": run_random(bursts, reset_at);
       default: fail($sformatf("unknown test %s", test));
     endcase
