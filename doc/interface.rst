@@ -273,7 +273,9 @@ beats carry zero data.
 
 At most ``WRITE_TRACKERS`` write bursts and ``READ_TRACKERS`` read bursts
 (atomics count on both) may wait for their last B or R handshake. Beyond that
-AW or AR is stalled.
+AW or AR is stalled. An atomic AW is also stalled while
+``READ_TRACKERS - 1`` read bursts wait, because an AR may be taken in the
+same cycle. A burst stops counting in the cycle after its last handshake.
 
 Writes
 ~~~~~~

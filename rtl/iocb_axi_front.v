@@ -268,6 +268,11 @@ module iocb_axi_front #(
   output wire [IOCB_TAG_WIDTH-1:0] err_tag;
 
   localparam PENDING = 4;  // bursts each channel reports to the other
+  localparam WRITE_OPEN_WIDTH = $clog2(WRITE_TRACKERS + 1);
+  localparam READ_OPEN_WIDTH = $clog2(READ_TRACKERS + 1);
+  localparam [WRITE_OPEN_WIDTH-1:0] WRITE_OPEN_LIMIT = WRITE_TRACKERS[WRITE_OPEN_WIDTH-1:0];
+  localparam [READ_OPEN_WIDTH-1:0] READ_OPEN_LIMIT = READ_TRACKERS[READ_OPEN_WIDTH-1:0];
+  localparam [READ_OPEN_WIDTH-1:0] ATOMIC_OPEN_LIMIT = READ_OPEN_LIMIT - 1'b1;
   localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH;
   localparam B_SKID_WIDTH = ID_WIDTH + IOCB_AXI_RESP_WIDTH + 2 + RT_INDEX_WIDTH;
   localparam R_SKID_WIDTH = ID_WIDTH + DATA_WIDTH + IOCB_AXI_RESP_WIDTH + 1 + IOCB_RUSER_WIDTH;
@@ -302,17 +307,52 @@ module iocb_axi_front #(
   wire ar_fire;
   wire [IOCB_STAMP_WIDTH-1:0] aw_stamp;
   wire [IOCB_STAMP_WIDTH-1:0] ar_stamp;
+  wire aw_fire;
+  wire b_fire;
+  wire [IOCB_OPCODE_WIDTH-1:0] aw_opcode;
+  wire aw_atomic;
+  wire aw_room;
+  wire ar_room;
+  wire r_close;
+  reg [WRITE_OPEN_WIDTH-1:0] write_open_reg;
+  reg [READ_OPEN_WIDTH-1:0] read_open_reg;
 
   // NO TRANSFER IN RESET
   // The skid buffers clear at the first edge of reset, so their outputs are
   // gated to keep every channel idle in the reset cycle before that edge.
-  assign s_axi_awready = aw_ready && rst_n;
-  assign s_axi_arready = ar_ready && rst_n;
+  assign s_axi_awready = aw_ready && aw_room && rst_n;
+  assign s_axi_arready = ar_ready && ar_room && rst_n;
   assign s_axi_wready = w_ready && rst_n;
   assign s_axi_bvalid = b_out_valid && rst_n;
   assign s_axi_rvalid = r_out_valid && rst_n;
 
   assign ar_fire = s_axi_arvalid && s_axi_arready;
+  assign aw_fire = s_axi_awvalid && s_axi_awready;
+
+  // OPEN BURSTS
+  // A burst is open from its address handshake to its B or last R handshake,
+  // and an atomic is open on both sides. An atomic needs room for one more
+  // read than an AR does, because both may be taken in the same cycle.
+  assign aw_opcode = s_axi_awuser[IOCB_AXUSER_OPCODE_LSB+:IOCB_OPCODE_WIDTH];
+  assign aw_atomic = aw_opcode == IOCB_AXOP_ATOMIC_ADD || aw_opcode == IOCB_AXOP_ATOMIC_SWAP ||
+      aw_opcode == IOCB_AXOP_ATOMIC_CAS;
+  assign aw_room = write_open_reg < WRITE_OPEN_LIMIT &&
+      (!aw_atomic || read_open_reg < ATOMIC_OPEN_LIMIT);
+  assign ar_room = read_open_reg < READ_OPEN_LIMIT;
+  assign r_close = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_open_reg <= {WRITE_OPEN_WIDTH{1'b0}};
+      read_open_reg <= {READ_OPEN_WIDTH{1'b0}};
+    end else begin
+      write_open_reg <= write_open_reg + {{(WRITE_OPEN_WIDTH - 1) {1'b0}}, aw_fire} -
+          {{(WRITE_OPEN_WIDTH - 1) {1'b0}}, b_fire};
+      read_open_reg <= read_open_reg + {{(READ_OPEN_WIDTH - 1) {1'b0}}, ar_fire} +
+          {{(READ_OPEN_WIDTH - 1) {1'b0}}, aw_fire && aw_atomic} -
+          {{(READ_OPEN_WIDTH - 1) {1'b0}}, r_close};
+    end
+  end
   assign aw_stamp = read_count_reg - 1'b1;
   assign ar_stamp = read_count_reg;
 
@@ -383,7 +423,7 @@ module iocb_axi_front #(
   ) u_aw_split (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(s_axi_awvalid),
+      .s_valid(s_axi_awvalid && aw_room),
       .s_ready(aw_ready),
       .s_id(s_axi_awid),
       .s_addr(s_axi_awaddr),
@@ -474,7 +514,7 @@ module iocb_axi_front #(
   ) u_ar_split (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(s_axi_arvalid),
+      .s_valid(s_axi_arvalid && ar_room),
       .s_ready(ar_ready),
       .s_id(s_axi_arid),
       .s_addr(s_axi_araddr),
@@ -641,7 +681,6 @@ module iocb_axi_front #(
   wire b_atomic;
   wire b_local;
   wire [RT_INDEX_WIDTH-1:0] b_rt;
-  wire b_fire;
 
   iocb_skid_buffer #(
       .WIDTH(B_SKID_WIDTH)
