@@ -104,7 +104,11 @@ fabric out             1       one output register per channel and lane
 Allocation
 ~~~~~~~~~~
 
-Each address channel holds an active burst and a two-entry queue. The map is
+Each address channel holds an active burst and a two-entry queue. The front
+end counts open bursts from the address handshake to the B or last R
+handshake and drops AWREADY or ARREADY at the limits of `Accepted bursts` in
+the interface specification, so the queues never take a burst beyond them.
+The map is
 looked up at the head of the queue, so a region write can reach a burst that
 was accepted but is still queued. The head produces one line operation per
 contiguous run of beats in a line, so an INCR burst gives
