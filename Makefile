@@ -288,20 +288,27 @@ gate-reset: gate-netlist
 # make pnr runs them one after the other. The flow does not notice a changed
 # row, so remove the unit's folder after editing it.
 # Columns: unit, build, write trackers, read trackers.
+# Detailed routing sets the run time. With two threads on a shared machine
+# the APB registers (4,569 cells) spent over 35 minutes before repair of the
+# first routing pass began, and peaked at 2.0 GB. The reorder buffer, read
+# tracker, ordering table and write tracker have 28,000 to 50,000 cells at
+# the mid build, so they are laid out at the small build (64-bit data, 8
+# write and 8 read trackers) to keep a run within a few hours and under
+# 8 GB. The smaller units stay at the mid build.
 PNR_UNITS := \
-	addr_map:mid:16:32 \
 	maint_atomic:mid:16:32 \
-	snoop_engine:mid:16:32 \
 	apb_regs:mid:16:32 \
+	addr_map:mid:16:32 \
+	snoop_engine:mid:16:32 \
 	error_unit:mid:16:32 \
 	fabric_port:mid:16:32 \
 	axi_front:mid:16:32 \
-	resp_rob:mid:16:32 \
-	read_tracker:mid:16:32 \
-	order_table:mid:16:32 \
-	write_tracker:mid:16:32 \
+	resp_rob:small:8:8 \
+	read_tracker:small:8:8 \
+	order_table:small:8:8 \
+	write_tracker:small:8:8 \
 	top:small:8:8
-PNR_CORES ?= 3
+PNR_CORES ?= 2
 PNR_NAMES := $(foreach row,$(PNR_UNITS),$(word 1,$(subst :, ,$(row))))
 PNR_TARGETS := $(addprefix pnr-,$(PNR_NAMES))
 pnr_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_UNITS))))

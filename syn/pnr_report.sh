@@ -61,6 +61,22 @@ seconds=$(cat "$logs"/*.log | awk -F'[ :.]+' '
     steps++
   }
   END { if (steps == 0) exit 1; printf "%d", total }') || fail "no elapsed time in the logs"
+peak_mb=$(cat "$logs"/*.log | awk '
+  /^Elapsed time: .*Peak memory: [0-9]+KB/ {
+    kb = $0
+    sub(/.*Peak memory: /, "", kb)
+    sub(/KB.*/, "", kb)
+    if (kb + 0 > peak) peak = kb + 0
+  }
+  END { if (peak == 0) exit 1; printf "%d", peak / 1024 }') || fail "no peak memory in the logs"
+
+# Step times, slowest first, for finding where a run spends its time.
+steps=$(for log in "$logs"/*.log; do
+  awk -v step="$(basename "$log" .log)" -F'[ :.]+' '
+    /^Elapsed time: [0-9]+:[0-9]+:[0-9]+/ { print step, $3 * 3600 + $4 * 60 + $5; exit }
+    /^Elapsed time: / { print step, $3 * 60 + $4; exit }
+  ' "$log"
+done | sort -k2,2nr)
 
 {
   echo "unit $unit"
@@ -72,10 +88,12 @@ seconds=$(cat "$logs"/*.log | awk -F'[ :.]+' '
   echo "drc_errors $drc"
   echo "every_net_routed $routed"
   echo "run_time_s $seconds"
+  echo "peak_memory_mb $peak_mb"
+  sed 's/^/step_time_s /' <<< "$steps"
 } > "$report"
-printf '%-14s cells %s, area %s um2, macros %s, setup %s ps (%s), hold %s ps (%s), DRC %s, run %d min\n' \
+printf '%-14s cells %s, area %s um2, macros %s, setup %s ps (%s), hold %s ps (%s), DRC %s, run %d min, peak %d MB\n' \
   "$unit" "$cells" "$area" "$macros" "$setup" "$setup_corner" "$hold" "$hold_corner" "$drc" \
-  $((seconds / 60))
+  $((seconds / 60)) "$peak_mb"
 
 # VERDICT
 awk -v value="$setup" 'BEGIN { exit !(value >= 0) }' || fail "negative setup slack $setup ps"
