@@ -289,12 +289,12 @@ gate-reset: gate-netlist
 # row, so remove the unit's folder after editing it.
 # Columns: unit, build, write trackers, read trackers.
 # Detailed routing sets the run time. With two threads on a shared machine
-# the APB registers (4,569 cells) spent over 35 minutes before repair of the
-# first routing pass began, and peaked at 2.0 GB. The reorder buffer, read
-# tracker, ordering table and write tracker have 28,000 to 50,000 cells at
-# the mid build, so they are laid out at the small build (64-bit data, 8
-# write and 8 read trackers) to keep a run within a few hours and under
-# 8 GB. The smaller units stay at the mid build.
+# the APB registers (4,569 cells) had not finished repairing the first
+# routing pass after 35 minutes of flow steps, and peaked at 2.4 GB. The reorder
+# buffer, read tracker, ordering table and write tracker have 28,000 to
+# 50,000 cells at the mid build, so they are laid out at the small build
+# (64-bit data, 8 write and 8 read trackers) to keep a run within hours and
+# well under the memory left to it. The smaller units stay at the mid build.
 PNR_UNITS := \
 	maint_atomic:mid:16:32 \
 	apb_regs:mid:16:32 \

@@ -628,15 +628,35 @@ finds every net routed, the detailed router reports no DRC violation, and
 neither the worst setup path nor the worst hold path over both corners has
 negative slack. A missing report or figure fails the run.
 
-We chose the sizes from a hierarchical synthesis of the small and mid builds.
-Every unit of the mid build is under 42,000 cells, so every unit is laid out
-at the mid build with its full tracker counts. The top has two cells of its
-own, so its run (``pnr-top``) lays out the whole small build, 132,998 cells
-in ``make synth-small``. No legal size brings the top under the 60,000 cells
-we allow a run. With 4 write and 4 read trackers, the smallest the
-specification allows, it still has 126,845 cells, because the ownership
-buffer and grant RAMs of the write tracker fall below 4,096 bits and move
-from macros into flops.
+We chose each unit's size from the synthesis of the mid build and from run
+times on our shared build machine. The seven units under 17,000 cells are laid
+out at the mid build with its full tracker counts. The reorder buffer, read
+tracker, ordering table and write tracker have 28,000 to 50,000 cells at the
+mid build and are laid out at the small build (64-bit data, 8 write and 8 read
+trackers). The top has two cells of its own, so its run (``pnr-top``) lays out
+the whole small build, 132,998 cells in ``make synth-small``. No legal size
+brings the top under the 60,000 cells we allow a run. With 4 write and 4 read
+trackers, the smallest the specification allows, it still has 126,845 cells,
+because the ownership buffer and grant RAMs of the write tracker fall below
+4,096 bits and move from macros into flops. We have not tried the flow's
+hierarchical route, in which the units are laid out first and the top places
+their abstracts as macros.
+
+Detailed routing takes most of a run, and each core is sized for 40%
+utilization with cells placed at 0.55 density. We ran the APB registers (4,569
+cells, 1,033 pins) with 2 threads while the machine carried a load of 25 to
+35, and read the time of each flow step. Synthesis through global routing took
+9.4 minutes. Pin placement took 17 s, global routing found no overflow (M2 38%
+used) and timing repair took seconds. Pin access, which the flow runs before
+global routing and again in detailed routing, took 4 minutes of CPU each time.
+The first detailed routing pass took 12.3 minutes of CPU (21.4 minutes
+elapsed) and left 1,381 violations, half of them M2 end-of-line keep-outs, and
+its first repair pass had done 20% of the die after 6 minutes, when we stopped
+the run. A second run at 25% utilization and 0.45 density used less of M2 in
+global routing (28%) but left 1,369 violations after 13.7 minutes of CPU for
+the first pass and was stopped there too, so the floorplan was kept. This
+points at the cells' pin access on M2 rather than at crowding. The elapsed
+times are well above the CPU times because of the shared load.
 
 .. list-table:: Layout of each unit, ASAP7, 2.222 ns clock
    :header-rows: 1
@@ -677,7 +697,7 @@ from macros into flops.
    * - ``snoop_engine``
      - mid
      - 4,509
-     - not run
+     - stopped in routing
      -
      -
      -
@@ -688,7 +708,7 @@ from macros into flops.
    * - ``apb_regs``
      - mid
      - 4,717
-     - not run
+     - stopped in routing
      -
      -
      -
@@ -730,8 +750,8 @@ from macros into flops.
      -
      - ``make pnr-axi_front``
    * - ``resp_rob``
-     - mid
-     - 27,847
+     - small
+     - -
      - not run
      -
      -
@@ -741,8 +761,8 @@ from macros into flops.
      -
      - ``make pnr-resp_rob``
    * - ``read_tracker``
-     - mid
-     - 37,230
+     - small
+     - -
      - not run
      -
      -
@@ -752,8 +772,8 @@ from macros into flops.
      -
      - ``make pnr-read_tracker``
    * - ``order_table``
-     - mid
-     - 40,426
+     - small
+     - -
      - not run
      -
      -
@@ -763,8 +783,8 @@ from macros into flops.
      -
      - ``make pnr-order_table``
    * - ``write_tracker``
-     - mid
-     - 41,059
+     - small
+     - -
      - not run
      -
      -
@@ -786,11 +806,13 @@ from macros into flops.
      - ``make pnr-top``
 
 Cells (synthesis) are the unit's cells in the hierarchical synthesis of its
-build (``make synth-mid``, ``make synth-small``). Cells (layout) and area are
-the flow's final standard-cell count and area, with the buffers it inserted.
-Run time is the sum of the flow's step times on a shared machine, with 3
-threads. A slack marked (WC) in the hold column is the worst hold path over
-both corners and fell at WC, so the BC hold slack is no smaller.
+build (``make synth-mid``, ``make synth-small``). The small-build figures of
+the four large units were not read. Cells (layout) and area are the flow's
+final standard-cell count and area, with the buffers it inserted. Run time is
+the sum of the flow's step times on a shared machine, with 3 threads for the
+two units laid out so far. A slack marked (WC) in the hold column is the worst
+hold path over both corners and fell at WC, so the BC hold slack is no
+smaller.
 
 Note that the BC Liberty files of the platform come from a later release than
 the WC files, and the flow warns (STA-1111) that the timing groups of the

@@ -53,10 +53,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN
-# The units route almost entirely on M2 and M3. At 40% utilization and 0.55
-# placement density the APB registers (4,569 cells) took 21 minutes for the
-# first pass of detailed routing and left 1,381 violations, mostly M2
-# end-of-line keep-outs, for the repair passes. Spreading the cells out
-# lowers the pin density on M2.
-export CORE_UTILIZATION = 25
-export PLACE_DENSITY = 0.45
+# Detailed routing takes most of a unit's run, and spreading the cells does
+# not shorten it. The APB registers at 25% utilization and 0.45 density left
+# 1,369 violations after the first routing pass, against 1,381 at 40% and
+# 0.55, and used more router time, so the tighter floorplan stays.
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55

@@ -70,7 +70,7 @@ peak_mb=$(cat "$logs"/*.log | awk '
   }
   END { if (peak == 0) exit 1; printf "%d", peak / 1024 }') || fail "no peak memory in the logs"
 
-# Step times, slowest first, for finding where a run spends its time.
+# Step times, slowest first
 steps=$(for log in "$logs"/*.log; do
   awk -v step="$(basename "$log" .log)" -F'[ :.]+' '
     /^Elapsed time: [0-9]+:[0-9]+:[0-9]+/ { print step, $3 * 3600 + $4 * 60 + $5; exit }
