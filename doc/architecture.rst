@@ -686,13 +686,13 @@ times are well above the CPU times because of the shared load.
    * - ``maint_atomic``
      - mid
      - 2,987
-     - 3,287
-     - 421.9
+     - 2,978
+     - 401.5
      - 0
-     - +958.4
-     - +8.4 (WC)
+     - +1,015.8
+     - +6.8 (WC)
      - 0
-     - 62 min
+     - 22 min
      - ``make pnr-maint_atomic``
    * - ``snoop_engine``
      - mid
@@ -810,7 +810,8 @@ build (``make synth-mid``, ``make synth-small``). The small-build figures of
 the four large units were not read. Cells (layout) and area are the flow's
 final standard-cell count and area, with the buffers it inserted. Run time is
 the sum of the flow's step times on a shared machine, with 3 threads for the
-two units laid out so far. A slack marked (WC) in the hold column is the worst
+address map and 2 for the maintenance unit. The maintenance run peaked at
+1.8 GB and spent 14 of its 22 minutes in detailed routing. A slack marked (WC) in the hold column is the worst
 hold path over both corners and fell at WC, so the BC hold slack is no
 smaller.
 
