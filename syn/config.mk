@@ -65,5 +65,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN
+# Detailed routing takes most of a unit's run, and spreading the cells does
+# not shorten it. The APB registers at 25% utilization and 0.45 density left
+# 1,369 violations after the first routing pass, against 1,381 at 40% and
+# 0.55, and used more router time, so the tighter floorplan stays.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
