@@ -3,6 +3,7 @@ rtl/common/iocb_skid_buffer.v
 rtl/common/iocb_fifo.v
 rtl/common/iocb_rr_arbiter.v
 rtl/common/iocb_priority_picker.v
+rtl/common/iocb_rr_picker.v
 rtl/common/iocb_popcount.v
 rtl/common/iocb_onehot_encoder.v
 rtl/common/iocb_free_list.v
@@ -24,6 +25,7 @@ rtl/iocb_order_table_read_entry.v
 rtl/iocb_order_table_write_entry.v
 rtl/iocb_read_tracker.v
 rtl/iocb_read_tracker_entry.v
+rtl/iocb_read_tracker_report.v
 rtl/iocb_resp_rob.v
 rtl/iocb_resp_rob_bresp.v
 rtl/iocb_resp_rob_rbeat.v

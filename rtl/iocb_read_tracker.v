@@ -287,6 +287,7 @@ module iocb_read_tracker #(
   wire rreq_sent;
   wire pick_valid;
   wire pick_load;
+  wire bypass_open;
   wire bypass_load;
   wire device_turn;
 
@@ -294,7 +295,8 @@ module iocb_read_tracker #(
   assign rreq_sent   = rreq_valid_reg & m_rreq_ready;
   assign device_turn = dev_go_valid & ~dev_go_write;
   assign pick_load   = rreq_free & pick_valid;
-  assign bypass_load = rreq_free & ~pick_valid & alloc_can_send;
+  assign bypass_open = rreq_free & ~pick_valid;
+  assign bypass_load = bypass_open & alloc_can_send;
 
   // TRACKERS
   genvar tracker;
@@ -303,7 +305,10 @@ module iocb_read_tracker #(
       localparam [RT_INDEX_WIDTH-1:0] TRACKER_INDEX = tracker;
       wire alloc_hit;
 
-      assign alloc_hit = rt_alloc_valid & (rt_alloc_index == TRACKER_INDEX);
+      // An allocation always takes the free-list head, so the entry compares
+      // the head register and not rt_alloc_index, which comes late through
+      // the ordering table.
+      assign alloc_hit = rt_alloc_valid & (free_head_index == TRACKER_INDEX);
 
       iocb_read_tracker_entry #(
           .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH)
@@ -317,8 +322,8 @@ module iocb_read_tracker #(
           .alloc_rtype(rt_alloc_rtype),
           .alloc_nosnoop(rt_alloc_nosnoop),
           .alloc_relaxed(rt_alloc_relaxed),
-          .alloc_sent(bypass_load),
-          .alloc_sent_watched(alloc_request_opcode == IOCB_REQ_READ_WATCHED),
+          .alloc_may_issue(rt_may_issue[tracker]),
+          .bypass_open(bypass_open),
           .may_issue(rt_may_issue_stored[tracker]),
           .order_point(rt_order_point[tracker]),
           .device_go(device_turn & (dev_go_index[RT_INDEX_WIDTH-1:0] == TRACKER_INDEX)),
@@ -368,47 +373,20 @@ module iocb_read_tracker #(
   endgenerate
 
   // REQUEST PICK
-  // Round robin from the last pick
-  reg [READ_TRACKERS-1:0] above_last_reg;
-  wire [READ_TRACKERS-1:0] upper_grant;
-  wire [READ_TRACKERS-1:0] lower_grant;
-  wire upper_valid;
   wire [RT_INDEX_WIDTH-1:0] pick_index;
 
-  iocb_priority_picker #(
+  iocb_rr_picker #(
       .N(READ_TRACKERS),
       .GROUP(PICK_GROUP)
-  ) u_upper_picker (
-      .request(request & above_last_reg),
-      .grant  (upper_grant),
-      .valid  (upper_valid)
-  );
-
-  iocb_priority_picker #(
-      .N(READ_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_lower_picker (
+  ) u_request_picker (
+      .clk(clk),
+      .rst_n(rst_n),
       .request(request),
-      .grant  (lower_grant),
-      .valid  (pick_valid)
+      .advance(pick_load),
+      .grant(pick_grant),
+      .valid(pick_valid),
+      .index(pick_index)
   );
-
-  assign pick_grant = upper_valid ? upper_grant : lower_grant;
-
-  iocb_onehot_encoder #(
-      .N(READ_TRACKERS)
-  ) u_pick_encoder (
-      .onehot(pick_grant),
-      .index (pick_index)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      above_last_reg <= {READ_TRACKERS{1'b1}};
-    end else if (pick_load) begin
-      above_last_reg <= {READ_TRACKERS{1'b1}} << pick_index << 1;
-    end
-  end
 
   // PICKED FIELDS
   reg [IOCB_FAB_OPCODE_WIDTH-1:0] pick_opcode;
@@ -548,112 +526,33 @@ module iocb_read_tracker #(
   assign rdata_read_data = bank_data_flat[read_beat_reg*DATA_WIDTH+:DATA_WIDTH] &
       {DATA_WIDTH{~read_zero_reg}};
 
-  // ERROR REPORTS
-  // Pending reports keep their tracker from being freed, so the error unit
-  // still finds its line, ID and tag.
-  wire [READ_TRACKERS-1:0] report_grant;
-  wire report_any;
-  wire [RT_INDEX_WIDTH-1:0] report_index;
-  wire report_is_read;
-  wire report_is_poison;
-  reg err_valid_reg;
-  reg [IOCB_ERR_TYPE_WIDTH-1:0] err_type_reg;
-  reg [RT_INDEX_WIDTH-1:0] err_index_reg;
-
-  iocb_priority_picker #(
-      .N(READ_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_report_picker (
-      .request(err_read | err_poison | err_timeout),
-      .grant  (report_grant),
-      .valid  (report_any)
+  // ERROR REPORTS AND ATOMIC RESULTS
+  iocb_read_tracker_report #(
+      .WRITE_TRACKERS(WRITE_TRACKERS),
+      .READ_TRACKERS (READ_TRACKERS)
+  ) u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .err_read(err_read),
+      .err_poison(err_poison),
+      .err_timeout(err_timeout),
+      .report_read(report_read),
+      .report_poison(report_poison),
+      .report_timeout(report_timeout),
+      .err_valid(err_valid),
+      .err_type(err_type),
+      .err_index(err_index),
+      .rt_alloc_valid(rt_alloc_valid),
+      .rt_alloc_index(rt_alloc_index),
+      .rt_alloc_wt_index(rt_alloc_wt_index),
+      .rt_resp_flat(rt_resp_flat),
+      .atomic_done(atomic_done),
+      .atomic_done_taken(atomic_done_taken),
+      .m_atomic_done_valid(m_atomic_done_valid),
+      .m_atomic_done_ready(m_atomic_done_ready),
+      .m_atomic_done_index(m_atomic_done_index),
+      .m_atomic_done_resp(m_atomic_done_resp)
   );
-
-  iocb_onehot_encoder #(
-      .N(READ_TRACKERS)
-  ) u_report_encoder (
-      .onehot(report_grant),
-      .index (report_index)
-  );
-
-  assign report_is_read = |(report_grant & err_read);
-  assign report_is_poison = ~report_is_read & (|(report_grant & err_poison));
-  assign report_read = report_grant & {READ_TRACKERS{report_is_read}};
-  assign report_poison = report_grant & {READ_TRACKERS{report_is_poison}};
-  assign report_timeout = report_grant & {READ_TRACKERS{~report_is_read & ~report_is_poison}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      err_type_reg  <= IOCB_ERR_READ;
-      err_index_reg <= {RT_INDEX_WIDTH{1'b0}};
-    end else begin
-      err_valid_reg <= report_any;
-      err_index_reg <= report_index;
-      if (report_is_read) begin
-        err_type_reg <= IOCB_ERR_READ;
-      end else if (report_is_poison) begin
-        err_type_reg <= IOCB_ERR_POISON_IN;
-      end else begin
-        err_type_reg <= IOCB_ERR_READ_TIMEOUT;
-      end
-    end
-  end
-
-  // ATOMIC RESULTS
-  // One result or timeout per cycle goes to the write tracker, which retires
-  // the atomic through its retire port.
-  reg [WT_INDEX_WIDTH-1:0] partner_reg[0:READ_TRACKERS-1];
-  reg done_valid_reg;
-  reg [WT_INDEX_WIDTH-1:0] done_index_reg;
-  reg [IOCB_AXI_RESP_WIDTH-1:0] done_resp_reg;
-  wire [READ_TRACKERS-1:0] done_grant;
-  wire done_any;
-  wire done_load;
-  wire [RT_INDEX_WIDTH-1:0] done_pick;
-
-  always @(posedge clk) begin
-    if (rt_alloc_valid) begin
-      partner_reg[rt_alloc_index] <= rt_alloc_wt_index;
-    end
-  end
-
-  iocb_priority_picker #(
-      .N(READ_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_done_picker (
-      .request(atomic_done),
-      .grant  (done_grant),
-      .valid  (done_any)
-  );
-
-  iocb_onehot_encoder #(
-      .N(READ_TRACKERS)
-  ) u_done_encoder (
-      .onehot(done_grant),
-      .index (done_pick)
-  );
-
-  assign done_load = done_any & (~done_valid_reg | m_atomic_done_ready);
-  assign atomic_done_taken = done_grant & {READ_TRACKERS{done_load}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_valid_reg <= 1'b0;
-      done_index_reg <= {WT_INDEX_WIDTH{1'b0}};
-      done_resp_reg  <= IOCB_RESP_OKAY;
-    end else if (~done_valid_reg | m_atomic_done_ready) begin
-      done_valid_reg <= done_any;
-      if (done_any) begin
-        done_index_reg <= partner_reg[done_pick];
-        done_resp_reg  <= rt_resp_flat[done_pick*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH];
-      end
-    end
-  end
-
-  assign m_atomic_done_valid = done_valid_reg;
-  assign m_atomic_done_index = done_index_reg;
-  assign m_atomic_done_resp = done_resp_reg;
 
   // DEVICE COMPLETION
   reg device_done_reg;
@@ -678,8 +577,5 @@ module iocb_read_tracker #(
   assign m_rreq_attr = rreq_attr_reg;
   assign m_rreq_mask = mask_held_reg ? mask_held_data_reg : mask_read;
   assign m_rreq_allow_retry = rreq_allow_retry_reg;
-  assign err_valid = err_valid_reg;
-  assign err_type = err_type_reg;
-  assign err_index = err_index_reg;
 
 endmodule

@@ -11,8 +11,8 @@ module iocb_read_tracker_entry #(
     alloc_rtype,
     alloc_nosnoop,
     alloc_relaxed,
-    alloc_sent,
-    alloc_sent_watched,
+    alloc_may_issue,
+    bypass_open,
     may_issue,
     order_point,
     device_go,
@@ -83,8 +83,8 @@ module iocb_read_tracker_entry #(
   input wire [IOCB_RTYPE_WIDTH-1:0] alloc_rtype;
   input wire alloc_nosnoop;
   input wire alloc_relaxed;
-  input wire alloc_sent;
-  input wire alloc_sent_watched;
+  input wire alloc_may_issue;
+  input wire bypass_open;  // request register free and no pick
   input wire may_issue;
   input wire order_point;
   input wire device_go;
@@ -184,6 +184,9 @@ module iocb_read_tracker_entry #(
 
   // DECODE
   wire [KIND_WIDTH-1:0] alloc_kind;
+  wire alloc_passed;
+  wire alloc_sent;
+  wire alloc_sent_watched;
   wire passed_now;
   wire order_event;
   wire commit_hit;
@@ -209,6 +212,16 @@ module iocb_read_tracker_entry #(
       (alloc_opcode == IOCB_AXOP_INVALIDATE) ? KIND_INVALIDATE :
       (alloc_opcode == IOCB_AXOP_NORMAL) ? KIND_READ : KIND_ATOMIC;
   assign is_atomic = kind_reg == KIND_ATOMIC;
+
+  // Allocation bypass
+  // Each entry repeats the bypass decision of the request register on its
+  // own may_issue and order_point bits. A single decision fanned out to every
+  // entry was the worst path of the full build.
+  assign alloc_passed = alloc_relaxed | order_point;
+  assign alloc_sent = bypass_open & alloc_may_issue & (alloc_rtype != IOCB_RTYPE_DEVICE) &
+      ((alloc_kind == KIND_READ) |
+       (((alloc_kind == KIND_CLEAN) | (alloc_kind == KIND_INVALIDATE)) & alloc_passed));
+  assign alloc_sent_watched = (alloc_kind == KIND_READ) & ~alloc_passed;
 
   assign busy = state_reg != STATE_FREE;
   assign passed_now = passed_reg | order_point;
@@ -359,7 +372,7 @@ module iocb_read_tracker_entry #(
     if (alloc_valid) begin
       state_next = alloc_sent ? STATE_PENDING : STATE_WAIT;
       allow_retry_next = alloc_kind != KIND_ATOMIC;
-      passed_next = alloc_relaxed | order_point;
+      passed_next = alloc_passed;
       watched_next = alloc_sent & alloc_sent_watched;
       marked_next = 1'b0;
       replay_next = 1'b0;
