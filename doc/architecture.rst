@@ -920,12 +920,18 @@ Read tracker and reorder unit
 
 The read tracker sends snapshot reads on ``rreq`` and takes answers on
 ``rrsp``, ``rregrant`` and ``rdat``. An allocation that may issue goes
-straight to the request register. The own-commit compare runs one cycle after
-``wt_commit``. ``rt_ready`` is set when a line's final data is in the read
+straight to the request register. Each entry makes that bypass decision
+again from its own ``rt_may_issue`` and ``rt_order_point`` bits, and matches
+the allocation against the free-list head register rather than
+``rt_alloc_index``, so no late decision is broadcast to every entry. The
+own-commit compare runs one cycle after ``wt_commit``. ``rt_ready`` is set when a line's final data is in the read
 data RAM, its ordering point has passed and no replay is pending.
 ``rt_resp_flat`` and ``rt_poison`` qualify it. The reorder unit reads one AXI
 beat per cycle through ``rdata_read`` (one-cycle latency) and frees the
-tracker with ``rt_release`` once the line's last beat has been read. Clean,
+tracker with ``rt_release`` once the line's last beat has been read. The
+reorder unit registers ``rt_alloc`` at its input, so its R list and beat
+stage learn of a line one cycle after the read tracker. A line is ready three
+or more cycles after its allocation, so this costs no R cycle. Clean,
 invalidate and timed-out lines read as zero. B and R leave the reorder unit on
 ``b`` and ``r`` into the front end's skid buffers.
 

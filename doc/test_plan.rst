@@ -366,6 +366,17 @@ a minute.
      - 160 bursts (100 at full) of up to 16 lines over 16 IDs with 10%
        writes, a memory latency of 1 to 150 cycles and R ready 20% to 80% of
        cycles, against the scoreboard's per-ID order and interleaving checks.
+   * - top_read_line_stage_small, _mid
+     - The reorder unit registers ``rt_alloc``, so it learns of a line one
+       cycle after the read tracker. Each of 8 rounds sends 24 one- or
+       two-line reads of one ID with gaps of 0 to 6 cycles, then one read of
+       more lines than there are trackers (32 at small, 64 at mid), and the
+       home answers in one cycle. Some line allocations must reach the R list
+       in the cycle the older burst of their ID starts (cover
+       ``line_head_at_older_start``), the long read's later lines take
+       trackers that its earlier lines have released, and R must keep its
+       per-ID order. The checker asserts that no line is ready before the R
+       list knows it.
    * - top_case_r1_small, _mid, _full
      - R1. An AR of ID 3 right after the AW of a long burst of ID 3 (32 lines
        at small, 64 lines at mid and full), aimed at its last lines while W
@@ -867,6 +878,10 @@ counts only after the first reset has ended.
 * A timeout of a write tracker, of a read and of an atomic.
 * A reset with a write tracker in FILL, ASK, SENT, GRANTED and DRAIN, and with
   a read tracker in WAIT, PENDING and DONE.
+* A line allocation that reaches the R list through its register in the
+  cycle the older burst of its ID starts, and one that reaches a beat stage
+  waiting for it (``iocb_resp_rob_checker``). The second is hit by
+  top_stress_small and the peripheral tests, not by top_read_line_stage.
 
 The snoop engine checker adds a hold, a release, a mark, ``SNOOP_DEPTH``
 snoops inside and a stalled snoop response.

@@ -152,6 +152,27 @@ module iocb_resp_rob #(
       .m_b_rt(m_b_rt)
   );
 
+  // LINE ALLOCATION REGISTER
+  // Line allocations reach the R list and the beat stage one cycle late,
+  // because rt_alloc comes through the ordering table's take logic. A line is
+  // ready three or more cycles after its allocation, so the late view costs
+  // no R cycle.
+  reg alloc_valid_reg;
+  reg [RT_INDEX_WIDTH-1:0] alloc_index_reg;
+  reg [R_INDEX_WIDTH-1:0] alloc_rbidx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid_reg <= 1'b0;
+      alloc_index_reg <= {RT_INDEX_WIDTH{1'b0}};
+      alloc_rbidx_reg <= {R_INDEX_WIDTH{1'b0}};
+    end else begin
+      alloc_valid_reg <= rt_alloc_valid;
+      alloc_index_reg <= rt_alloc_index;
+      alloc_rbidx_reg <= rt_alloc_rbidx;
+    end
+  end
+
   // R BURSTS
   wire start_valid;
   wire start_ready;
@@ -190,9 +211,9 @@ module iocb_resp_rob #(
       .s_rburst_lines(s_rburst_lines),
       .s_rburst_resp(s_rburst_resp),
       .s_rburst_index(s_rburst_index),
-      .rt_alloc_valid(rt_alloc_valid),
-      .rt_alloc_index(rt_alloc_index),
-      .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_alloc_valid(alloc_valid_reg),
+      .rt_alloc_index(alloc_index_reg),
+      .rt_alloc_rbidx(alloc_rbidx_reg),
       .rt_ready(rt_ready),
       .m_start_valid(start_valid),
       .m_start_ready(start_ready),
@@ -243,9 +264,9 @@ module iocb_resp_rob #(
       .done_burst(done_burst),
       .retire_valid(retire_valid),
       .retire_burst(retire_burst),
-      .rt_alloc_valid(rt_alloc_valid),
-      .rt_alloc_index(rt_alloc_index),
-      .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_alloc_valid(alloc_valid_reg),
+      .rt_alloc_index(alloc_index_reg),
+      .rt_alloc_rbidx(alloc_rbidx_reg),
       .rt_ready(rt_ready),
       .rt_resp_flat(rt_resp_flat),
       .rt_poison(rt_poison),

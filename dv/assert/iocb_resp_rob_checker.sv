@@ -16,6 +16,10 @@ module iocb_resp_rob_checker #(
     input logic rt_alloc_valid,
     input logic [$clog2(R_BURSTS)-1:0] rt_alloc_rbidx,
     input logic [R_BURSTS-1:0] r_valid,
+    input logic line_alloc_valid,
+    input logic [$clog2(READ_TRACKERS)-1:0] line_alloc_index,
+    input logic line_head_by_start,
+    input logic beat_wait_alloc,
     input logic [READ_TRACKERS-1:0] rt_ready,
     input logic rt_release_valid,
     input logic [$clog2(READ_TRACKERS)-1:0] rt_release_index,
@@ -87,6 +91,15 @@ module iocb_resp_rob_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rt_alloc_valid |-> r_valid[rt_alloc_rbidx])
   else $error("%m: line allocated to R burst %0d that is not in the table", rt_alloc_rbidx);
 
+  // The R list and the beat stage learn of a line one cycle after rt_alloc.
+  line_known_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_alloc_valid |-> !rt_ready[line_alloc_index])
+  else $error("%m: tracker %0d ready before the R list knows its line", line_alloc_index);
+
+  line_head_at_older_start : cover property (@(posedge clk) disable iff (!rst_n) line_head_by_start);
+  line_alloc_to_waiting_beat : cover property (@(posedge clk) disable iff (!rst_n) beat_wait_alloc);
+
   read_of_ready_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdata_read_valid |-> rt_ready[rdata_read_index])
@@ -133,6 +146,11 @@ bind iocb_resp_rob iocb_resp_rob_checker #(
     .rt_alloc_valid(rt_alloc_valid),
     .rt_alloc_rbidx(rt_alloc_rbidx),
     .r_valid(u_rlist.burst_valid),
+    .line_alloc_valid(alloc_valid_reg),
+    .line_alloc_index(alloc_index_reg),
+    .line_head_by_start(u_rlist.rt_alloc_valid && u_rlist.alloc_first_line &&
+                        !u_rlist.alloc_burst_head && u_rlist.alloc_line_head),
+    .beat_wait_alloc(u_rbeat.waiting && u_rbeat.alloc_here),
     .rt_ready(rt_ready),
     .rt_release_valid(rt_release_valid),
     .rt_release_index(rt_release_index),

@@ -48,6 +48,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "read_timeout_replay": begin iocb_test_read_timeout_replay test = new(env); return test; end
     "read_poison_ctrl": begin iocb_test_read_poison_ctrl test = new(env); return test; end
     "read_order": begin iocb_test_read_order test = new(env); return test; end
+    "read_line_stage": begin iocb_test_read_line_stage test = new(env); return test; end
     "case_r1": begin iocb_test_case_r1 test = new(env); return test; end
     "case_r7": begin iocb_test_case_r7 test = new(env, 0); return test; end
     "case_p1": begin iocb_test_case_p1 test = new(env); return test; end

@@ -783,3 +783,36 @@ class iocb_test_read_timeout_replay extends iocb_directed_test;
                          line, requests.size(), requests[2].cycle, requests[2].opcode, commit_cycle));
   endtask
 endclass
+
+// Short reads against a home that answers in one cycle, sent with small
+// random gaps, then one read longer than the tracker count. The reorder unit
+// sees each line allocation one cycle late. The gaps make that cycle meet the
+// start of the older burst of the ID, and the long read's later lines take
+// trackers that its earlier lines have released.
+class iocb_test_read_line_stage extends iocb_directed_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.mem_latency_min = 1;
+    env.cfg.mem_latency_max = 1;
+  endfunction
+
+  virtual task run();
+    bit [41:0] base = test_line(0, 0);
+    int        long_lines = 256 * env.bus_bytes / 64;
+    if (long_lines > 64) long_lines = 64;
+    no_backpressure();
+    env.wait_link();
+    for (int round = 0; round < 8; round++) begin
+      for (int n = 0; n < 24; n++) begin
+        env.send(line_burst(0, round % 2, base + 42'(48 * (round % 4) + 2 * n),
+                            1 + int'($urandom_range(1, 0))));
+        env.wait_cycles(int'($urandom_range(6, 0)));
+      end
+      env.send(line_burst(0, round % 2, test_line(1, 64 * (round % 4)), long_lines));
+      env.wait_quiet();
+    end
+  endtask
+endclass
