@@ -371,8 +371,8 @@ a minute.
        cycle after the read tracker. Each of 8 rounds sends 24 one- or
        two-line reads of one ID with gaps of 0 to 6 cycles, then one read of
        more lines than there are trackers (32 at small, 64 at mid), and the
-       home answers in one cycle. Some line allocations must reach the R list
-       in the cycle the older burst of their ID starts (cover
+       home answers in one cycle. Some line allocations reach the R list in
+       the cycle the older burst of their ID starts (cover
        ``line_head_at_older_start``), the long read's later lines take
        trackers that its earlier lines have released, and R must keep its
        per-ID order. The checker asserts that no line is ready before the R
