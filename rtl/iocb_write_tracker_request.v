@@ -56,48 +56,22 @@ module iocb_write_tracker_request #(
   assign request_load = wreq_free & request_any;
 
   // REQUEST PICK
-  // Round robin: the lowest request above the last pick, else the lowest.
-  reg [WRITE_TRACKERS-1:0] above_last_reg;
-  wire [WRITE_TRACKERS-1:0] upper_grant;
-  wire [WRITE_TRACKERS-1:0] lower_grant;
   wire [WRITE_TRACKERS-1:0] request_grant;
-  wire upper_valid;
   wire [WT_INDEX_WIDTH-1:0] request_index;
 
-  iocb_priority_picker #(
+  iocb_rr_picker #(
       .N(WRITE_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_upper_picker (
-      .request(request & above_last_reg),
-      .grant  (upper_grant),
-      .valid  (upper_valid)
-  );
-
-  iocb_priority_picker #(
-      .N(WRITE_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_lower_picker (
+      .GROUP(PICK_GROUP),
+      .INDEX_WIDTH(WT_INDEX_WIDTH)
+  ) u_request_picker (
+      .clk(clk),
+      .rst_n(rst_n),
       .request(request),
-      .grant  (lower_grant),
-      .valid  (request_any)
+      .advance(request_load),
+      .grant(request_grant),
+      .valid(request_any),
+      .index(request_index)
   );
-
-  assign request_grant = upper_valid ? upper_grant : lower_grant;
-
-  iocb_onehot_encoder #(
-      .N(WRITE_TRACKERS)
-  ) u_request_encoder (
-      .onehot(request_grant),
-      .index (request_index)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      above_last_reg <= {WRITE_TRACKERS{1'b1}};
-    end else if (request_load) begin
-      above_last_reg <= {WRITE_TRACKERS{1'b1}} << request_index << 1;
-    end
-  end
 
   // REQUEST FIELDS
   reg [LINE_ADDR_WIDTH-1:0] request_line;

@@ -2,6 +2,7 @@
 +incdir+dv/unit/write_tracker
 rtl/common/iocb_fifo.v
 rtl/common/iocb_priority_picker.v
+rtl/common/iocb_rr_picker.v
 rtl/common/iocb_popcount.v
 rtl/common/iocb_onehot_encoder.v
 rtl/common/iocb_free_list.v
