@@ -1003,7 +1003,9 @@ test:
        attributes of its region type.
    * - top_periph_barriers
      - random barriers among token writes of eight IDs with CPU observers,
-       then six barriers behind a write whose line a CPU holds. Only that
+       then six barriers behind a write whose line a CPU holds, with one
+       write behind the first barrier so that every burst fits the small
+       build's eight write bursts waiting for B. Only that
        write may ask for ownership until it commits, no barrier may
        complete, the fifth barrier must be accepted on AW, and a read of
        another ID must complete meanwhile.

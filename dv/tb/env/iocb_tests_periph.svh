@@ -883,9 +883,12 @@ class iocb_test_periph_barriers extends iocb_periph_test;
     hold_line(0, window(8) >> 6, hold);
     requests = env.home.write_requests;
     token_write(0, window(8) >> 6);
+    // Only the first barrier gets a write behind it, so the held write, six
+    // barriers and that write stay within the eight write bursts that may
+    // wait for B at the small build.
     for (int n = 0; n < IOCB_BARRIERS + 2; n++) begin
       waiting.push_back(barrier(n % 4));
-      token_write(n % 4, (window(9) >> 6) + 42'(n));
+      if (n == 0) token_write(0, window(9) >> 6);
     end
     read = line_burst(0, 6, (window(6) >> 6) + 5, 1);
     env.send(read);
