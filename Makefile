@@ -293,7 +293,10 @@ gate-reset: gate-netlist
 # syn/pnr_report.sh reads the flow's reports. Runs take several GB each, so
 # make pnr runs them one after the other. The flow does not notice a changed
 # row, so remove the unit's folder after editing it.
-# Columns: unit, build, write trackers, read trackers.
+# Columns: unit, build, write trackers, read trackers, core utilization in
+# percent. The pins must fit along the die edge, about ten per micron, so
+# the snoop engine (2,224 pins), fabric port (3,537) and error unit (3,563)
+# are laid out at lower utilization than 40%.
 # Detailed routing sets the run time. With two threads on a shared machine
 # the APB registers (4,569 cells) had not finished repairing the first
 # routing pass after 35 minutes of flow steps, and peaked at 2.4 GB. The reorder
@@ -302,18 +305,18 @@ gate-reset: gate-netlist
 # (64-bit data, 8 write and 8 read trackers) to keep a run within hours and
 # well under the memory left to it. The smaller units stay at the mid build.
 PNR_UNITS := \
-	maint_atomic:mid:16:32 \
-	apb_regs:mid:16:32 \
-	addr_map:mid:16:32 \
-	snoop_engine:mid:16:32 \
-	error_unit:mid:16:32 \
-	fabric_port:mid:16:32 \
-	axi_front:mid:16:32 \
-	resp_rob:small:8:8 \
-	read_tracker:small:8:8 \
-	order_table:small:8:8 \
-	write_tracker:small:8:8 \
-	top:small:8:8
+	maint_atomic:mid:16:32:40 \
+	apb_regs:mid:16:32:40 \
+	addr_map:mid:16:32:40 \
+	snoop_engine:mid:16:32:20 \
+	error_unit:mid:16:32:10 \
+	fabric_port:mid:16:32:20 \
+	axi_front:mid:16:32:40 \
+	resp_rob:small:8:8:40 \
+	read_tracker:small:8:8:40 \
+	order_table:small:8:8:40 \
+	write_tracker:small:8:8:40 \
+	top:small:8:8:40
 PNR_CORES ?= 2
 PNR_NAMES := $(foreach row,$(PNR_UNITS),$(word 1,$(subst :, ,$(row))))
 PNR_TARGETS := $(addprefix pnr-,$(PNR_NAMES))
@@ -324,7 +327,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk REPO_DIR=$(CURDIR) FLOW_HOME=$(FLOW_HOME) \
 	UNIT=$* SYNTH_BUILD=$(call pnr_field,$*,2) \
 	UNIT_WRITE_TRACKERS=$(call pnr_field,$*,3) UNIT_READ_TRACKERS=$(call pnr_field,$*,4) \
-	WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr/$*
+	UNIT_UTILIZATION=$(call pnr_field,$*,5) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr/$*
 
 .PHONY: $(PNR_TARGETS)
 

@@ -69,5 +69,8 @@ export MACRO_PLACE_HALO = 2 2
 # not shorten it. The APB registers at 25% utilization and 0.45 density left
 # 1,369 violations after the first routing pass, against 1,381 at 40% and
 # 0.55, and used more router time, so the tighter floorplan stays.
-export CORE_UTILIZATION = 40
+# A unit with more pins than the die edge holds gets a lower utilization
+# from its row in the Makefile.
+UNIT_UTILIZATION ?= 40
+export CORE_UTILIZATION = $(UNIT_UTILIZATION)
 export PLACE_DENSITY = 0.55
