@@ -1,5 +1,5 @@
 Microarchitecture
-==========
+=================
 
 The bridge is one clock domain with one synchronous active-low reset. Every
 unit is a module of its own, instantiated once in ``iocb_top`` and connected
@@ -769,7 +769,7 @@ retired trackers are registered before their fields are selected.
      - 124,793
      - ``wt_may_commit[111]`` to ``wt_retire_valid``
      - +365.8
-=======
+
 The ordering table was also synthesized alone, with every port budgeted
 600 ps in and 600 ps out.
 

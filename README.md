@@ -49,8 +49,8 @@ tiling. The top module is `iocb_top`. Software sees the block through
   commits only with an unreserved data credit for its write-back, and its
   tracker is freed only after the write-back has left.
 - Snoops with hold, release and miss, parked held snoops (several on one
-  write), reserved data and response credits, and replay marks on watched
-  reads.
+  write, answered oldest first), reserved data and response credits, and
+  replay marks on watched reads.
 - Speculative snapshot reads ahead of older writes, watch and replay (on a
   snoop-invalidate and on the bridge's own commit to the line), per-ID R
   order, R beats for INCR and WRAP bursts of every size and alignment.
@@ -69,6 +69,8 @@ tiling. The top module is `iocb_top`. Software sees the block through
   the interrupt.
 - Reset in mid-traffic and AW, AR and APB accesses in the first cycle after
   reset.
+- AW and AR stall while `WRITE_TRACKERS` write bursts or `READ_TRACKERS` read
+  bursts wait for their B or last R.
 
 ## Build and test
 
@@ -110,20 +112,27 @@ These targets run outside CI:
 
 - `make model` checks the two Murphi protocol models (about four minutes, see
   `doc/protocol_models.rst`).
-- `make regress` runs the seed list `dv/regress.list` (284 runs of the
-  random, stress, litmus, atomic, CPU writer, observer and home snoop tests
-  at every build) and ends with `N passed, N failed`.
+- `make regress` runs the seed list `dv/regress.list` (308 runs of the
+  random, stress, litmus, atomic, CPU writer, observer, home snoop and
+  port meeting tests at every build) and ends with `N passed, N failed`.
 - `make synth-mid` and `make synth-full` run the synthesis step of the stock
-  OpenROAD flow for ASAP7 hierarchically and time the netlist with OpenSTA at
-  the slow corner (report in `build/synth/<build>/report.txt`, with cells
+  OpenROAD flow for ASAP7 hierarchically, with Yosys's own Verilog reader,
+  and time the netlist with OpenSTA at the slow corner (report in
+  `build/synth/<build>/report.txt`, with cells, flops and macros of each unit
   and the worst path of each unit). `make synth-small` does the same for the
-  small build.
+  small build, and `SYNTH_HIERARCHICAL=0` on the command line gives a flat
+  netlist. `make synth-unit-<build>-<unit>` synthesizes one unit alone with
+  every port budgeted 600 ps in and out.
 - `make pnr-<unit>` lays out one unit with the stock flow from
   `syn/config.mk` and `syn/iocb_top.sdc`, at the build chosen in the
   Makefile, and `syn/pnr_report.sh` fails the run on an unrouted net, a DRC
   violation, negative setup or hold slack at the WC and BC corners, or a
   missing report. `make pnr` runs every unit in turn. The block is laid out
-  unit by unit because the mid build alone has over 200,000 cells.
+  unit by unit because the mid build alone has over 170,000 cells. The seven
+  smaller units are laid out at the mid build, and the reorder unit, read
+  tracker, ordering table and write tracker at the small build, because at
+  the mid build each has 21,000 to 40,000 cells and detailed routing of 4,500
+  cells already took over half an hour here.
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
   (`gate-test`) and checks in Icarus that the netlist, started from X, leaves
   reset with every control output known (`gate-reset`).
@@ -212,58 +221,67 @@ ordering or protocol error.
 ## Known issues
 
 Each line is a missing feature, a gap in the tests, a weakness found by
-reading, or a point that is not met. No test of `make test` fails.
-`dv/known_issues.list` names the one known failure of `make formal`
-(`formal_snoops`), which does not fail the target.
+reading, or a point that is not met. No test of `make test` fails and
+`dv/known_issues.list` is empty.
 
-- Timing is not met. The mid build misses the 2.222 ns clock by 299.8 ps on
-  the ordering table's unlink path, from the commit choice through the retire
-  port into the unlink select (`make synth-mid`). Unlinking a cycle after the
-  retire removed the path but broke the commit chain, and the write rate of
-  the full build fell to about 54%, so that change was taken back. The read
-  request pick reaches +331.2 ps, short of the 333 ps aim before placement.
-- The full build was synthesized only on the RTL before this release's
-  timing, snoop parking and error changes. Its worst slack is -4,626.4 ps,
-  from the AR splitter's acceptance stamp into the read tracker state, with
-  the ordering table at -4,394.1 ps, maintenance and atomics at -1,689.6 ps,
-  the front end at -965.0 ps, the write tracker at -314.8 ps and the reorder
-  unit at -258.1 ps (`make synth-full`). None of these is fixed in the RTL.
-  The slang front end gives every instance its own module, so hierarchical
-  synthesis maps each of the 500 kept instances separately and took 2 h 21
-  min in Yosys.
-- Only the address map and the maintenance unit have been laid out. The other
-  nine units have `make pnr-<unit>` targets that have not been run, and
-  `make pnr-top` lays out the whole small build (133,000 cells), over the
-  60,000 cells we allow a run, because no legal size brings the top below it.
-  Each unit's ports get the chip port budget (600 ps maximum, 50 ps minimum).
-  The flow warns that the BC Liberty files lack the XOR, XNOR and half adder
-  timing groups, and how OpenSTA times those arcs at BC was not checked.
-- `iocb_top.v` has about 1,200 lines without comments, most of them instance
-  port connections, and is not split. The write tracker (about 730 lines
-  without comments after its request pick and error reports moved out), the
-  ordering table (650) and the front end's burst splitter (620) are over
-  about 600 lines counted with their declarations and are not split further.
-- `formal_snoops` does not close. Its base case holds to depth 14 and the
-  induction step times out, because the answers of snoops parked on one write
-  leave in slot order, and nothing bounds how long a committed snoop in a high
-  slot can be passed by newer snoops in lower slots. Whether that wait can
-  exceed the 24-cycle answer bound is not known, and no trace was found. The
-  commit proof assumes one hold per write, which the snoop proof shows only
-  to depth 14.
-- The ordering table and B table proofs are bounded (depth 11 and 12). The
-  read ordering point, the R beats of a burst, the retire of every allocated
-  tracker and the write-back half of exclusive ownership are checked in
-  simulation only.
-- Four stress runs of `make regress` fail their own stimulus goals, not a
-  data or ordering check: `regress_stress_full_3006` and `_3008` reach at most
-  125 and 127 of 128 write trackers at once, and `regress_stress_full_3003`
-  and `regress_stress_mid_2102` see no retry on one of the two lanes. The
-  fill phases leave retries out, and these seeds run the shorter stimulus of
-  the seed list (the full-build line of `dv/tests.list` runs 800 bursts).
-- The atomic_random failures of an earlier regression run came from the
-  reference model, which expected poison that the home had rightly not sent.
-  No directed test expects a clean ATOMIC_RESULT for a poisoned AW to a clean
-  line.
+- Timing. Both builds fall short of the 333 ps of setup slack we aim for
+  before placement, and the full build misses the clock. This was the second
+  attempt at the ordering table and the first at the other units, and the
+  figures stand as the best so far (table above).
+  - mid build: +225.9 ps, from the ordering table's link register into the
+    read tracker's ready flag, with the ordering table at +248.7 ps
+    (`make synth-mid`).
+  - full build: FULLTEXT
+  - The kept unit boundaries cost slack on paths between units, because ABC
+    maps each kept module without the timing of its inputs. A flat run of an
+    earlier mid RTL had 844 ps more worst slack than the hierarchical one,
+    but it gives no figures by unit, and the full build has not been run
+    flat.
+  - The full build is mapped with the ABC area script, because its speed
+    run was still in ABC after 53 minutes. The mid and small builds use the
+    speed script.
+  - An atomic's read allocation in the cycle of its transfer still runs from
+    the AW splitter through the ordering table into the read tracker's
+    entry state. Moving it to the link stage changes the read tracker's
+    ports and was not done.
+- Layout. LAYOUTTEXT The top is not laid out: the small build has about
+  115,000 cells, over the 60,000 cells we allow a run, and the route that
+  places laid-out units as blocks in the top was not tried. `iocb_top.v`
+  holds no logic of its own besides one assignment, so its glue is wiring.
+  The router's first pass leaves over 1,300 violations on M2 even in a unit
+  of 4,500 cells, and its repair sets the run time. The flow warns that the
+  BC Liberty files lack the XOR, XNOR and half adder timing groups, and how
+  OpenSTA times those arcs at BC was not checked.
+- `make gate` was run on a small-build netlist mapped with the area script,
+  before the RAM wrapper placed arrays of 256 bits a macro or more in
+  macros; it has not been rerun with the speed script or on this RTL.
+- `iocb_top.v` (1,350 lines) is not split, because it holds only the wiring
+  of the eleven units. `rtl/iocb_write_tracker.v` has 749 lines, about 200 of
+  them port lists and declarations.
+- Formal reach. The ordering table proof is bounded at depth 11, because the
+  invariants on its list links, stamps and ageing that induction needs are
+  not written. The read ordering point, the retire of every allocated
+  tracker exactly once and the write-back half of exclusive ownership are
+  checked in simulation only. The port proof assumes that a held write
+  commits within 12 cycles, which the commit proof shows only while the
+  reserved write-back path is free. The slot-order wait that the old snoop
+  engine allowed (a parked snoop answered after 24 cycles) was found by a
+  deeper bounded proof and is reproduced by a unit test, not a top-level
+  test.
+- A device access gets its turn two cycles after it is allocated into an
+  idle queue, and a device write issues one cycle later again, because the
+  write tracker registers its turn once more. No target covers device
+  latency.
+- The write-back RAMs are read in every cycle, which takes the commit
+  decision off their read enables at the cost of read power.
+- An atomic AW stalls while `READ_TRACKERS - 1` read bursts wait, one earlier
+  than an AR, because both may be taken in one cycle.
+- In the snoop and grant meeting test, the home's rules H3 and H5 keep a
+  snoop and a grant of one line apart, so targets 0 to +4 cycles after a
+  GRANT all land at +5, and a hold is seen only while the bridge is down to
+  its reserved data credits. Two write-backs never share a cycle, so a
+  read's ordering point and another write's commit are at least one cycle
+  apart. Near the commit, the test accepts a hold or a release.
 - Mutants M06 and M07 are waived with their reasons in `dv/mutants.tsv`.
 - Two cover points are listed in `dv/coverage_exclusions`: `snoop_miss_drain`
   is masked by the busy flag and can never count, and no test fills the
@@ -277,17 +295,17 @@ reading, or a point that is not met. No test of `make test` fails.
   a write that never commits never returns R.
 - A replay waits until the error report of the answer it replaces has gone,
   which can add latency while many reports are queued.
-- Test gaps: the stress fill phases leave out retries, barriers, narrow and
-  WRAP bursts and AXI backpressure, which the other phases carry. The CLEAN
-  and INVALIDATE order check matches a request to the oldest waiting burst of
+- Test gaps: the stress fill phases leave out barriers, narrow and WRAP
+  bursts and AXI backpressure, which the other phases carry. The CLEAN and
+  INVALIDATE order check matches a request to the oldest waiting burst of
   its line. Read lines with an error response are not checked against the
   ordering point. An INVALIDATE with NOSNOOP or to a non-coherent region is
-  not checked for the CPU copies it leaves. Most directed tests of this
-  release run at the small and mid builds only, and none is in the seed
-  list. The Murphi message model's home always waits for GRANT_ACK before a
-  snoop, so the case where the write-back ends that wait (H3) is checked only
-  at the top level.
-- The read tracker and the reorder unit have no unit testbench.
+  not checked for the CPU copies it leaves. Most directed tests run at the
+  small and mid builds only. No directed test expects a clean ATOMIC_RESULT
+  for a poisoned AW to a clean line. The Murphi message model's home always
+  waits for GRANT_ACK before a snoop, so the case where the write-back ends
+  that wait (H3) is checked only at the top level.
+- The read tracker and the reorder unit have no unit testbench, and the
+  common round-robin picker is exercised only through the units that use it.
 - Each mutant copy still builds its testbench from the start, which is most
   of the time of `make mutants`.
-
