@@ -475,10 +475,10 @@ built with parameters ``$paramod$<hash>\<name>``, and ``keep_hierarchy
 every unit was flattened into the top and mapped in one ABC run.
 ``syn/name_modules.tcl`` renames these modules after their source before the
 hierarchy is chosen (``iocb_fifo_1``, ``iocb_fifo_2`` and so on where one
-source module is built several ways). The ordering table entries take an
-``ENTRY`` parameter, so each kept write entry remains a module of its own
-(128 at the full build). The read entries are under the size limit and are
-flattened into the ordering table, which is then the largest ABC run.
+source module is built several ways). The ordering table entries
+get their own index on a tied port, so one write entry module serves every
+row. The read entries are under the size limit and are flattened into the
+ordering table, which is then the largest ABC run.
 
 No path is optimized across a kept boundary, and ABC maps each module as if
 its inputs arrived with the clock. A path through several units therefore
@@ -502,9 +502,41 @@ mapping the R list after 53 minutes, and that run was stopped, so there are
 no full figures with the speed script.
 
 We aim for 333 ps of setup slack (15% of the cycle) at this step, because
-wires and clock skew are not modelled yet.
+wires and clock skew are not modelled yet. The RTL of this release gives:
 
-.. list-table:: Synthesis results, ASAP7 slow corner, 2.222 ns
+.. list-table:: Synthesis of this release, units kept, ASAP7 slow corner, 2.222 ns
+   :header-rows: 1
+   :widths: 18 12 12 14 14 16 14
+
+   * - Build
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Worst setup slack
+     - Wall time
+     - Measured by
+   * - mid, speed script
+     - 171,836
+     - 28,849
+     - 27 x 64x64
+     - +225.9 ps
+     - 11 min
+     - ``make synth-mid``
+   * - full, area script
+     - FULLCELLS
+     - FULLAREA
+     - FULLMACROS
+     - FULLSLACK
+     - FULLTIME
+     - ``make synth-full``
+
+The mid build's worst path runs from the ordering table's read link register
+(``read_link_ido_reg``) into a read tracker's ready flag. FULLPATH The next
+table gives runs made on the RTL before the timing changes of this release,
+while the flow was being set up. The unit tables after it come from the mid
+run of this release.
+
+.. list-table:: Synthesis of the RTL before the timing changes, ASAP7 slow corner, 2.222 ns
    :header-rows: 1
    :widths: 22 11 10 11 11 13 9 13
 
@@ -621,55 +653,55 @@ in brackets.
      - 0
      - 643
    * - ``u_axi_front``
-     - 13,111
-     - 1,924
+     - 14,119
+     - 1,959
      - 0
-     - 1,762
+     - 1,883
    * - ``u_error_unit``
      - 9,626
      - 427
      - 0
      - 966
    * - ``u_fabric_port``
-     - 12,127
+     - 12,198
      - 2,429
      - 0
-     - 1,798
+     - 1,812
    * - ``u_maint_atomic``
-     - 3,055
-     - 476
+     - 2,850
+     - 499
      - 0
-     - 411
+     - 400
    * - ``u_order_table``
-     - 40,472
-     - 3,472
+     - 39,637
+     - 3,333
      - 0
-     - 5,122
+     - 5,004
    * - ``u_read_tracker``
-     - 22,941
+     - 22,687
      - 2,894
      - 9
-     - 5,098
+     - 5,128
    * - ``u_resp_rob``
-     - 21,473
+     - 21,450
      - 3,237
      - 1
-     - 3,137
+     - 3,132
    * - ``u_snoop_engine``
-     - 4,664
-     - 342
+     - 5,028
+     - 406
      - 0
-     - 671
+     - 720
    * - ``u_write_tracker``
-     - 34,648
-     - 5,774
+     - 35,311
+     - 5,739
      - 17
-     - 8,632
+     - 8,697
    * - top level glue
-     - 2
+     - 25
+     - 11
      - 0
-     - 0
-     - 0
+     - 5
 
 .. list-table:: Worst path of each unit, mid build (``make synth-mid``)
    :header-rows: 1
@@ -682,58 +714,53 @@ in brackets.
      - ``s_apb_paddr[4]`` to ``u_apb_regs/prdata_reg[3]``
      - +1150.4
    * - ``u_axi_front``
-     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_axi_front/u_aw_split/slot1_reg[9]``
-     - +455.8
+     - ``s_axi_awaddr[31]`` to ``u_axi_front/u_aw_split/device_wait_reg``
+     - +506.6
    * - ``u_error_unit``
      - ``s_apb_psel`` to ``u_error_unit/log_addr_reg[10]``
      - +1054.5
    * - ``u_fabric_port``
-     - ``s_fab_dat_txn[2]`` to ``u_fabric_port/u_dispatch/err_count_reg[1]``
-     - +761.6
+     - ``s_fab_rsp_txn[1]`` to ``u_fabric_port/u_dispatch/err_count_reg[2]``
+     - +781.8
    * - ``u_maint_atomic``
-     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_maint_atomic/queue_reg[37][2]``
-     - +690.9
+     - ``u_order_table/unlink_onehot_reg[3]`` to a maintenance queue flop
+     - +749.4
    * - ``u_order_table``
-     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_order_table/g_write_entry[7].u_entry/pred_aged_reg[2]``
-     - -334.6
+     - ``u_axi_front/u_ar_split/lines_left_reg[2]`` to ``u_order_table/g_write_entry[0].u_entry/pred_aged_reg[1]``
+     - +248.7
    * - ``u_read_tracker``
-     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_read_tracker/g_tracker[3].u_entry/ready_reg``
-     - +332.5
+     - ``u_order_table/read_link_ido_reg`` to ``u_read_tracker/g_tracker[22].u_entry/ready_reg``
+     - +225.9
    * - ``u_resp_rob``
-     - ``u_axi_front/u_ar_split/record_valid_reg`` to ``u_resp_rob.u_rlist/g_tracker[25].next_reg[3]``
-     - +657.2
+     - ``u_resp_rob.u_rlist/picked_tracker_reg[0]`` to ``u_resp_rob.u_rlist/above_last_reg[3]``
+     - +1046.4
    * - ``u_snoop_engine``
-     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_snoop_engine/queue_entry_reg[4][2]``
-     - +755.9
+     - ``u_order_table/unlink_onehot_reg[3]`` to ``u_snoop_engine/queue_entry_reg[7][10]``
+     - +573.7
    * - ``u_write_tracker``
-     - ``m_fab_link_ack`` to ``u_write_tracker/u_report/u_timeout_count.group_count_reg[3]``
-     - +673.0
+     - ``u_order_table/unlink_onehot_reg[3]`` to ``u_write_tracker/u_report/u_poison_out_count.group_count_reg[1]``
+     - +536.2
    * - ``ports``
-     - ``u_fabric_port/link_req_reg`` to ``m_fab_link_req``
-     - +1454.8
+     - ``s_axi_awuser[20]`` to ``s_axi_awready``
+     - +836.9
 
-Two paths are short of the aim:
+Two units stay short of the aim at the mid build, though both now have
+positive slack:
 
-* ``u_order_table``, at -153.4 ps in the first run and -299.8 ps now. The
-  path starts at the data credit count of the fabric port in the first run
-  and at ``dev_go_index`` of the maintenance unit now. Both run through the
-  commit choice into ``wt_retire``, then through the ordering table's unlink
-  select over every row into a write entry. A first attempt at unlinking one
-  cycle after ``wt_retire`` broke the commit chain, and the ordered write
-  rate of the full build fell to 54% (``make test-top_write_bandwidth_full``).
-  The table now registers ``wt_retire`` and forwards the pending unlink to
-  its outputs (see Allocation), so this path ends at the retire register.
-  The full build's ordered write rate is back at 97.6% and the idle read
-  latency at 4.0 cycles (``make test-top_write_bandwidth_full`` and
-  ``make test-top_read_latency_full``). The whole top has not been
-  synthesized again since.
-* ``u_read_tracker``, at +127.1 ps in the first run and +331.2 ps now. The
-  path ran from the AR splitter through the ordering table's read take and
-  the allocation bypass of ``rt_may_issue`` into the read request pick and the
-  mask RAM address. The trackers now take ``rt_may_issue_stored``, which has
-  no allocation bypass, so the pick starts at registers. The bypass still
-  serves ``rt_alloc``. The worst path now starts at the AR splitter
-  (``m_line_stamp``) and still ends at the mask RAM read register.
+* ``u_order_table`` was at -299.8 ps on the unlink path, from the commit
+  choice through ``wt_retire`` and the unlink select over every row into a
+  write entry. A first attempt at unlinking one cycle after ``wt_retire``
+  broke the commit chain, and the ordered write rate of the full build fell
+  to 54% (``make test-top_write_bandwidth_full``). The table now registers
+  ``wt_retire`` and forwards the pending unlink to its outputs (see
+  Allocation), so the path ends at the retire register, and the full build's
+  ordered write rate is 97.6% (``make test-top_write_bandwidth_full``). Its
+  worst path is now +248.7 ps, from the AR splitter into the line ageing of
+  a write entry.
+* ``u_read_tracker`` was at +331.2 ps on the read request pick. Each entry
+  now makes its own send-at-allocation decision, and the worst path, +225.9
+  ps, runs from the ordering table's read link register into an entry's
+  ready flag.
 
 The write tracker was also synthesized alone with
 ``make synth-unit-mid-write_tracker`` and ``make synth-unit-full-write_tracker``.
@@ -839,12 +866,12 @@ times on our shared build machine. The seven units under 17,000 cells are laid
 out at the mid build with its full tracker counts. The reorder buffer, read
 tracker, ordering table and write tracker have 28,000 to 50,000 cells at the
 mid build and are laid out at the small build (64-bit data, 8 write and 8 read
-trackers). The top has two cells of its own, so its run (``pnr-top``) lays out
-the whole small build, 132,998 cells in ``make synth-small``. No legal size
-brings the top under the 60,000 cells we allow a run. With 4 write and 4 read
-trackers, the smallest the specification allows, it still has 126,845 cells,
-because the ownership buffer and grant RAMs of the write tracker fall below
-4,096 bits and move from macros into flops. We have not tried the flow's
+trackers). The top has almost no cells of its own, so its run (``pnr-top``)
+lays out the whole small build, 114,501 cells in ``make synth-small``. No
+legal size brings the top under the 60,000 cells we allow a run. With 4 write
+and 4 read trackers, the smallest the specification allows, it had 126,845
+cells under the earlier RAM rule, because the ownership buffer and grant RAMs
+of the write tracker fall below 4,096 bits and move from macros into flops. We have not tried the flow's
 hierarchical route, in which the units are laid out first and the top places
 their abstracts as macros.
 

@@ -171,52 +171,48 @@ handshake of the test.
 
 | Verification | Required | Measured | Measured by |
 |---|---|---|---|
-| RTL line points hit, all test runs merged | at least 90% | 99.7% (380 of 381) | `make coverage` |
-| RTL branch points hit | at least 90% | 98.9% (718 of 726) | `make coverage` |
+| RTL line points hit, all test runs merged | at least 90% | COVLINES | `make coverage` |
+| RTL branch points hit | at least 90% | COVBRANCHES | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
-| Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 4 of 5 pass, `formal_snoops` is a known failure | `make formal` |
+| Mutants | every row caught, at most two waived | MUTANTS | `make mutants` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 7 of 7 pass, every planted fault caught | `make formal` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
-credit conservation with the 24-cycle snoop answer bound, and commit
-selection (a write commits only while granted, is never released while it
-may commit, and commits within a stated bound) are proved without a bound by
-k-induction. Commit order in the ordering table is proved to depth 11, which
-covers one ownership round trip with the home answering at its earliest, and
-the B order and count of the B table to depth 12.
+credit conservation with the 24-cycle snoop answer bound and the oldest-first
+answer of parked snoops, one hold per write, commit selection (a write
+commits only while granted, is never released while it may commit, and
+commits within a stated bound), the B order and count of the B table, and
+the R beats of a burst (each beat of a started burst with its ID, RLAST on
+exactly beat AxLEN + 1) are proved without a bound by k-induction. Commit
+order in the ordering table is proved to depth 11, which covers one
+ownership round trip with the home answering at its earliest.
 
-| Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
+| Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
-| mid build, RTL of this release (ABC area script) | 217,654 | 33,347 um2 | 24 fakeregfile_64x64 | -299.8 ps | 22 min | `make synth-mid` |
-| full build, RTL before the timing, snoop parking and error changes of this release (ABC speed script) | 1,025,325 | 143,184 um2 | 37 fakeregfile_128x64 | -4,626.4 ps | 2 h 27 min | `make synth-full` |
-| small build | 132,998 | | | +188.7 ps | | `make synth-small` |
+| mid build (ABC speed script) | 171,836 | 28,849 um2 | 27 fakeregfile_64x64 | +225.9 ps | 11 min | `make synth-mid` |
+| full build (ABC area script) | FULLCELLS | FULLAREA | FULLMACROS | FULLSLACK | FULLTIME | `make synth-full` |
 
-Cells by unit of the mid build, from `make synth-mid`: ordering table
-49,541, write tracker 43,736, read tracker 39,936, response reorder 27,982,
-front end 16,334, fabric port 12,983, error unit 8,935, snoop engine 5,723,
-address map 5,378, APB registers 4,515, maintenance and atomics 2,587. The
-full build's are in `doc/architecture.rst`, where the ordering table
-(343,732), response reorder (200,659) and read tracker (179,729) lead. The
-worst path of each unit is listed there too.
+Both runs shared the machine with tests and layout runs. Cells by unit of
+the mid build, from `make synth-mid`: ordering table 39,637, write tracker
+35,311, read tracker 22,687, response reorder 21,450, front end 14,119,
+fabric port 12,198, error unit 9,626, snoop engine 5,028, APB registers
+4,794, address map 4,111, maintenance and atomics 2,850, top glue 25.
+FULLUNITS The worst path of each unit of both builds is in
+`doc/architecture.rst`, with the runs made while the flow was set up.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build | Cells | Area | Worst setup (WC) | Worst hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|
-| address map | mid | 4,906 | 500.1 um2 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
-| maintenance and atomics | mid | 3,287 | 421.9 um2 | +958.4 ps | +8.4 ps | 0 | 62 min | `make pnr-maint_atomic` |
-
-The other nine units and the top have layout targets that have not been
-run.
+LAYOUTROWS
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
 | `top_random_small` at seed 3 on the netlist | passes (14,762 cycles) | `make gate-test` |
 | From X in Icarus, every control output known after reset | passes (2,121 cycles) | `make gate-reset` |
 
-`make regress` ran all 284 runs of `dv/regress.list` on this release in 6
-minutes on 8 cores, after `.ci/run` had built the testbenches: 280 passed
-and 4 failed. Every failure is a stress run short of one of its own
-stimulus goals, listed in the known issues, and no run found a data,
-ordering or protocol error.
+The gate-level runs used a netlist of the RTL at the start of this release's
+timing changes, mapped with the ABC area script.
+
+REGRESSTEXT
 
 ## Known issues
 
