@@ -21,6 +21,8 @@ gate-nomatch *read_tail_wait_reg*
 gold-nomatch *read_found_wait*
 gate-nomatch *read_found_wait*
 gold-nomatch read_link_first_reg*
+gold-nomatch *any_wait*
+gate-nomatch *any_wait*
 gate-nomatch read_link_first_reg*
 
 [strategy induction]
