@@ -1003,9 +1003,10 @@ test:
        attributes of its region type.
    * - top_periph_barriers
      - random barriers among token writes of eight IDs with CPU observers,
-       then six barriers behind a write whose line a CPU holds, with one
-       write behind the first barrier so that every burst fits the small
-       build's eight write bursts waiting for B. Only that
+       then six barriers behind a write whose line a CPU holds, each
+       followed by a write where the build's write trackers allow (only the
+       first at the small build, whose eight write bursts may wait for B).
+       Only that
        write may ask for ownership until it commits, no barrier may
        complete, the fifth barrier must be accepted on AW, and a read of
        another ID must complete meanwhile.

@@ -883,12 +883,13 @@ class iocb_test_periph_barriers extends iocb_periph_test;
     hold_line(0, window(8) >> 6, hold);
     requests = env.home.write_requests;
     token_write(0, window(8) >> 6);
-    // Only the first barrier gets a write behind it, so the held write, six
-    // barriers and that write stay within the eight write bursts that may
-    // wait for B at the small build.
+    // Each barrier gets a write behind it where the build lets that many
+    // write bursts wait for B. At the small build only the first does, so
+    // the held write, six barriers and one write fit its eight.
     for (int n = 0; n < IOCB_BARRIERS + 2; n++) begin
       waiting.push_back(barrier(n % 4));
-      if (n == 0) token_write(0, window(9) >> 6);
+      if (n == 0 || env.write_trackers > 2 * (IOCB_BARRIERS + 2))
+        token_write(n % 4, (window(9) >> 6) + 42'(n));
     end
     read = line_burst(0, 6, (window(6) >> 6) + 5, 1);
     env.send(read);
