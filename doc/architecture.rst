@@ -523,15 +523,22 @@ wires and clock skew are not modelled yet. The RTL of this release gives:
      - 11 min
      - ``make synth-mid``
    * - full, area script
-     - FULLCELLS
-     - FULLAREA
-     - FULLMACROS
-     - FULLSLACK
-     - FULLTIME
+     - 1,206,377
+     - 158,858
+     - 37 x 128x64
+     - -4,907.4 ps
+     - 58 min
      - ``make synth-full``
 
 The mid build's worst path runs from the ordering table's read link register
-(``read_link_ido_reg``) into a read tracker's ready flag. FULLPATH The next
+(``read_link_ido_reg``) into a read tracker's ready flag. At the full
+build the worst path, -4,907.4 ps, starts at the AR splitter's line count
+(``lines_left_reg``), runs through the ordering table's decision to take the
+line and ends in the line ageing of a write entry. The same decision, on its
+way back as the line ready, gives the front end -4,022.5 ps at its stamp
+register. Both pass through the compare of a new line against the 128 write
+and 256 read rows in the cycle it is offered, which the unit-alone runs
+cannot see because their ports carry fixed budgets. The next
 table gives runs made on the RTL before the timing changes of this release,
 while the flow was being set up. The unit tables after it come from the mid
 run of this release.
@@ -743,6 +750,96 @@ in brackets.
    * - ``ports``
      - ``s_axi_awuser[20]`` to ``s_axi_awready``
      - +836.9
+
+.. list-table:: Cells, flops, macros and worst path of each unit, full build (``make synth-full``)
+   :header-rows: 1
+   :widths: 16 10 9 7 44 14
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst path (start to end)
+     - Slack (ps)
+   * - ``u_addr_map``
+     - 5,653
+     - 0
+     - 0
+     - no flops, ports only
+     -
+   * - ``u_apb_regs``
+     - 4,624
+     - 727
+     - 0
+     - ``s_apb_paddr[10]`` to ``u_apb_regs/prdata_reg[15]``
+     - +950.8
+   * - ``u_axi_front``
+     - 28,188
+     - 4,083
+     - 0
+     - ``u_ar_split/lines_left_reg[4]`` to ``u_ar_split/line_stamp_reg[5]``
+     - -4,022.5
+   * - ``u_error_unit``
+     - 55,854
+     - 461
+     - 0
+     - ``s_apb_psel`` to ``u_error_unit/log_addr_reg[41]``
+     - +1,030.5
+   * - ``u_fabric_port``
+     - 44,977
+     - 6,469
+     - 0
+     - ``s_fab_rsp_txn[0]`` to ``u_dispatch/err_count_reg[1]``
+     - +716.3
+   * - ``u_maint_atomic``
+     - 26,789
+     - 4,605
+     - 0
+     - ``u_order_table/unlink_onehot_reg[17]`` to ``u_maint_atomic/wt_go_index_reg[0]``
+     - -1,276.3
+   * - ``u_order_table``
+     - 462,583
+     - 29,473
+     - 0
+     - ``u_axi_front/u_ar_split/lines_left_reg[4]`` to ``g_write_entry[0].u_entry/pred_aged_reg[2]``
+     - -4,907.4
+   * - ``u_read_tracker``
+     - 202,406
+     - 22,266
+     - 18
+     - ``u_axi_front/u_aw_split/record_valid_reg`` to ``u_read_tracker/mask_held_data_reg[44]``
+     - -1,677.5
+   * - ``u_resp_rob``
+     - 187,289
+     - 29,183
+     - 2
+     - ``u_rlist/picked_tracker_reg[0]`` to ``u_rlist/above_last_reg[170]``
+     - +326.1
+   * - ``u_snoop_engine``
+     - 34,603
+     - 766
+     - 0
+     - ``u_order_table/unlink_onehot_reg[17]`` to ``u_snoop_engine/queue_entry_reg[2][10]``
+     - -1,442.4
+   * - ``u_write_tracker``
+     - 153,372
+     - 18,281
+     - 17
+     - ``u_fabric_port/u_dispatch/rsp_opcode_reg[1]`` to ``u_report/u_protocol_count/group_count_reg[75]``
+     - -1,747.2
+   * - top level glue
+     - 39
+     - 17
+     - 0
+     - ``s_axi_awuser[23]`` to ``s_axi_awready``
+     - +892.6
+
+At the full build the ordering table's pending unlink (``unlink_onehot_reg``)
+reaches the maintenance unit and the snoop engine through the corrected
+``wt_may_commit`` and chain outputs, at -1,276.3 and -1,442.4 ps. The error
+counts of the write tracker add 128 report bits per type in one cycle, and
+the read tracker's worst path runs from the AW splitter's record through an
+atomic's allocation into the mask RAM's held data.
 
 Two units stay short of the aim at the mid build, though both now have
 positive slack:

@@ -190,14 +190,18 @@ ownership round trip with the home answering at its earliest.
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
 | mid build (ABC speed script) | 171,836 | 28,849 um2 | 27 fakeregfile_64x64 | +225.9 ps | 11 min | `make synth-mid` |
-| full build (ABC area script) | FULLCELLS | FULLAREA | FULLMACROS | FULLSLACK | FULLTIME | `make synth-full` |
+| full build (ABC area script) | 1,206,377 | 158,858 um2 | 37 fakeregfile_128x64 | -4,907.4 ps | 58 min | `make synth-full` |
 
 Both runs shared the machine with tests and layout runs. Cells by unit of
 the mid build, from `make synth-mid`: ordering table 39,637, write tracker
 35,311, read tracker 22,687, response reorder 21,450, front end 14,119,
 fabric port 12,198, error unit 9,626, snoop engine 5,028, APB registers
 4,794, address map 4,111, maintenance and atomics 2,850, top glue 25.
-FULLUNITS The worst path of each unit of both builds is in
+Cells by unit of the full build, from `make synth-full`: ordering table
+462,583, read tracker 202,406, response reorder 187,289, write tracker
+153,372, error unit 55,854, fabric port 44,977, snoop engine 34,603, front
+end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
+4,624, top glue 39. The worst path of each unit of both builds is in
 `doc/architecture.rst`, with the runs made while the flow was set up.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build | Cells | Area | Worst setup (WC) | Worst hold | DRC | Run time | Measured by |
@@ -227,7 +231,20 @@ reading, or a point that is not met. No test of `make test` fails and
   - mid build: +225.9 ps, from the ordering table's link register into the
     read tracker's ready flag, with the ordering table at +248.7 ps
     (`make synth-mid`).
-  - full build: FULLTEXT
+  - full build: -4,907.4 ps (`make synth-full`). The worst paths run from
+    the AR splitter through the ordering table's decision to take a new line,
+    which compares it against every row in the cycle it is offered, into a
+    write entry (-4,907.4 ps) and back into the splitter as the line ready
+    (-4,022.5 ps). Registering that decision is the next step and was not
+    done. The write tracker's error counts (-1,747.2 ps), the read tracker's
+    atomic allocation (-1,677.5 ps), and the ordering table's pending unlink
+    into the snoop engine (-1,442.4 ps) and maintenance unit (-1,276.3 ps)
+    are also negative. The front end, maintenance unit, write tracker
+    and read tracker each meet the aim when synthesized alone at both builds
+    with their ports budgeted 600 ps (`make synth-unit-<build>-<unit>`), so
+    these are paths between units. The ordering table alone reached +265.0
+    ps at the mid build, and the full ordering table and reorder unit were
+    not synthesized alone.
   - The kept unit boundaries cost slack on paths between units, because ABC
     maps each kept module without the timing of its inputs. A flat run of an
     earlier mid RTL had 844 ps more worst slack than the hierarchical one,
