@@ -738,11 +738,9 @@ target.
 Results by unit
 ~~~~~~~~~~~~~~~
 
-The figures below are from ``make coverage`` over the test list, with
-``top_stress_full`` contributing no data because it fails (see the known
-issues). A line point is one of Verilator's statement blocks, and a branch
-point is one arm of an ``if`` or of a conditional operator. No point is
-excluded yet, and every unit is above 80%.
+The figures below are from ``make coverage`` over the test list. A line point is one of Verilator's statement blocks, and a branch
+point is one arm of an ``if`` or of a conditional operator. No RTL point is
+excluded, and every unit is above 80%.
 
 .. list-table::
    :header-rows: 1
@@ -758,8 +756,8 @@ excluded yet, and every unit is above 80%.
      - 2 of 2 (100.0%)
      - 4 of 4 (100.0%)
    * - ``common/asap7/iocb_ram_1r1w``
-     - 2 of 2 (100.0%)
-     - 2 of 2 (100.0%)
+     - 5 of 5 (100.0%)
+     - 8 of 8 (100.0%)
    * - ``common/iocb_fifo``
      - 4 of 4 (100.0%)
      - 14 of 14 (100.0%)
@@ -781,6 +779,9 @@ excluded yet, and every unit is above 80%.
    * - ``common/iocb_rr_arbiter``
      - 5 of 5 (100.0%)
      - 8 of 8 (100.0%)
+   * - ``common/iocb_rr_picker``
+     - 2 of 2 (100.0%)
+     - 4 of 4 (100.0%)
    * - ``common/iocb_skid_buffer``
      - 4 of 4 (100.0%)
      - 6 of 6 (100.0%)
@@ -791,11 +792,11 @@ excluded yet, and every unit is above 80%.
      - 27 of 27 (100.0%)
      - 28 of 28 (100.0%)
    * - ``iocb_axi_front``
-     - 2 of 2 (100.0%)
-     - 32 of 32 (100.0%)
+     - 3 of 3 (100.0%)
+     - 34 of 34 (100.0%)
    * - ``iocb_axi_front_split``
      - 16 of 16 (100.0%)
-     - 64 of 64 (100.0%)
+     - 70 of 70 (100.0%)
    * - ``iocb_axi_front_wdata``
      - 5 of 5 (100.0%)
      - 16 of 16 (100.0%)
@@ -818,23 +819,32 @@ excluded yet, and every unit is above 80%.
      - 3 of 3 (100.0%)
      - 18 of 18 (100.0%)
    * - ``iocb_maint_atomic``
-     - 15 of 16 (93.8%)
-     - 36 of 38 (94.7%)
+     - 17 of 18 (94.4%)
+     - 46 of 46 (100.0%)
    * - ``iocb_order_table``
-     - 18 of 18 (100.0%)
-     - 48 of 48 (100.0%)
+     - 19 of 19 (100.0%)
+     - 52 of 52 (100.0%)
    * - ``iocb_order_table_read_entry``
-     - 3 of 3 (100.0%)
-     - 18 of 18 (100.0%)
+     - 4 of 4 (100.0%)
+     - 22 of 22 (100.0%)
+   * - ``iocb_order_table_rows``
+     - 6 of 6 (100.0%)
+     - none
    * - ``iocb_order_table_write_entry``
-     - 17 of 17 (100.0%)
-     - 40 of 40 (100.0%)
+     - 18 of 18 (100.0%)
+     - 54 of 54 (100.0%)
    * - ``iocb_read_tracker``
-     - 25 of 25 (100.0%)
-     - 33 of 34 (97.1%)
+     - 16 of 16 (100.0%)
+     - 22 of 22 (100.0%)
    * - ``iocb_read_tracker_entry``
      - 22 of 22 (100.0%)
      - 46 of 46 (100.0%)
+   * - ``iocb_read_tracker_report``
+     - 7 of 7 (100.0%)
+     - 7 of 8 (87.5%)
+   * - ``iocb_resp_rob``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
    * - ``iocb_resp_rob_bresp``
      - 17 of 17 (100.0%)
      - 12 of 12 (100.0%)
@@ -845,28 +855,40 @@ excluded yet, and every unit is above 80%.
      - 24 of 24 (100.0%)
      - 36 of 36 (100.0%)
    * - ``iocb_snoop_engine``
-     - 10 of 10 (100.0%)
-     - 28 of 28 (100.0%)
+     - 16 of 16 (100.0%)
+     - 32 of 32 (100.0%)
    * - ``iocb_write_tracker``
-     - 32 of 32 (100.0%)
-     - 32 of 32 (100.0%)
+     - 10 of 10 (100.0%)
+     - 14 of 14 (100.0%)
+   * - ``iocb_write_tracker_ack``
+     - 4 of 4 (100.0%)
+     - 6 of 6 (100.0%)
    * - ``iocb_write_tracker_commit``
      - 8 of 8 (100.0%)
-     - 16 of 16 (100.0%)
+     - 22 of 22 (100.0%)
    * - ``iocb_write_tracker_entry``
      - 28 of 28 (100.0%)
      - 51 of 56 (91.1%)
+   * - ``iocb_write_tracker_report``
+     - 8 of 8 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``iocb_write_tracker_request``
+     - 5 of 5 (100.0%)
+     - 6 of 6 (100.0%)
+   * - ``iocb_write_tracker_select``
+     - 7 of 7 (100.0%)
+     - 4 of 4 (100.0%)
    * - ``iocb_write_tracker_writeback``
      - 4 of 4 (100.0%)
      - 8 of 8 (100.0%)
    * - Total
-     - 378 of 379 (99.7%)
-     - 718 of 726 (98.9%)
+     - 402 of 403 (99.8%)
+     - 776 of 782 (99.2%)
 
-The points never hit are three in ``iocb_maint_atomic`` (lines 141, 156 and
-171), the ``else`` arm at line 640 of ``iocb_read_tracker``, and five arms of
-the conditional operators at lines 369 to 371 of ``iocb_write_tracker_entry``.
-``make coverage`` lists them by file and line.
+The points never hit are the ``else`` arm at line 151 of
+``iocb_read_tracker_report``, five arms of the conditional operators at lines
+369 to 371 of ``iocb_write_tracker_entry``, and the ``else if`` line 179 of
+``iocb_maint_atomic``. ``make coverage`` lists them by file and line.
 
 Cover points
 ~~~~~~~~~~~~

@@ -103,10 +103,11 @@ make -j$(nproc) mutants test lint elab coverage formal
   proof fails the target, and so does a planted fault that its proof misses.
 
 `.ci/run` installs what is missing and runs these six targets with one job
-per core. On a clean clone with an empty HOME it took 16.5 minutes on 8
-cores: 212 tests passed and 0 failed, 26 mutants were killed, 2 proved
-equivalent and 2 waived, and 4 of the 5 proofs passed with every planted
-fault caught.
+per core. On a clean clone with an empty HOME it took 30 minutes on 8
+cores that were also running synthesis and layout jobs (16.5 minutes on a
+quiet machine for the previous release): 235 tests passed and 0 failed, 26
+mutants were killed, 2 proved equivalent and 2 waived, all 7 proofs passed
+with all 15 planted faults caught, and coverage passed.
 
 These targets run outside CI:
 
@@ -171,10 +172,10 @@ handshake of the test.
 
 | Verification | Required | Measured | Measured by |
 |---|---|---|---|
-| RTL line points hit, all test runs merged | at least 90% | COVLINES | `make coverage` |
-| RTL branch points hit | at least 90% | COVBRANCHES | `make coverage` |
+| RTL line points hit, all test runs merged | at least 90% | 99.8% (402 of 403) | `make coverage` |
+| RTL branch points hit | at least 90% | 99.2% (776 of 782) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
-| Mutants | every row caught, at most two waived | MUTANTS | `make mutants` |
+| Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 7 of 7 pass, every planted fault caught | `make formal` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
@@ -206,7 +207,19 @@ end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build | Cells | Area | Worst setup (WC) | Worst hold | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|
-LAYOUTROWS
+| maintenance and atomics | mid | 3,095 | 415.8 um2 | +1,215.7 ps | +10.1 ps | 0 | 26 min | `make pnr-maint_atomic` |
+| APB registers | mid | 5,917 | 722.1 um2 | +540.5 ps | +10.3 ps | 0 | 60 min | `make pnr-apb_regs` |
+| address map (earlier flow, same RTL) | mid | 4,906 | 500.1 um2 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
+| snoop engine | mid | SNOOPROW |
+| error unit | mid | ERRORROW |
+| front end | mid | fails at clock tree: hold repair stops at its buffer limit, -66.7 ps | | | | | | `make pnr-axi_front` |
+| fabric port | mid | fails at clock tree: hold repair stops at its buffer limit, -127.9 ps | | | | | | `make pnr-fabric_port` |
+| reorder unit, read tracker, ordering table, write tracker | small | not run | | | | | | `make pnr-<unit>` |
+| top | small | not run | | | | | | `make pnr-top` |
+
+The worst hold slack is taken over both corners and fell at WC in each run,
+so the BC hold slack is no smaller. Run times are the sums of the flow's step
+times with two threads on a machine shared with other jobs.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
@@ -222,7 +235,7 @@ REGRESSTEXT
 
 Each line is a missing feature, a gap in the tests, a weakness found by
 reading, or a point that is not met. No test of `make test` fails and
-`dv/known_issues.list` is empty.
+`dv/known_issues.list` lists no test.
 
 - Timing. Both builds fall short of the 333 ps of setup slack we aim for
   before placement, and the full build misses the clock. This was the second
@@ -257,7 +270,17 @@ reading, or a point that is not met. No test of `make test` fails and
     the AW splitter through the ordering table into the read tracker's
     entry state. Moving it to the link stage changes the read tracker's
     ports and was not done.
-- Layout. LAYOUTTEXT The top is not laid out: the small build has about
+- Layout. Only the maintenance unit, the APB registers and the address map
+  are laid out clean, the address map with the flow of the previous release
+  on the same RTL. LAYOUTSTATE The front end and the fabric port fail
+  at the clock tree step. After the clock tree is built, 1,278 and 1,695 of
+  their flops fed from input ports violate hold by up to 66.7 and 127.9 ps,
+  because a port's minimum input delay of 50 ps is taken from the ideal
+  clock edge while the flops see the clock tree's insertion delay, and the
+  hold repair stops at the resizer's buffer limit. Budgeting the minimum
+  input delay for the launching unit's own clock tree, or registering these
+  inputs, is the next attempt. The reorder unit, read tracker, ordering table
+  and write tracker have not been run at the small build. The top is not laid out: the small build has about
   115,000 cells, over the 60,000 cells we allow a run, and the route that
   places laid-out units as blocks in the top was not tried. `iocb_top.v`
   holds no logic of its own besides one assignment, so its glue is wiring.
@@ -268,9 +291,10 @@ reading, or a point that is not met. No test of `make test` fails and
 - `make gate` was run on a small-build netlist mapped with the area script,
   before the RAM wrapper placed arrays of 256 bits a macro or more in
   macros; it has not been rerun with the speed script or on this RTL.
-- `iocb_top.v` (1,350 lines) is not split, because it holds only the wiring
-  of the eleven units. `rtl/iocb_write_tracker.v` has 749 lines, about 200 of
-  them port lists and declarations.
+- `iocb_top.v` (1,331 lines) is not split, because it holds only the wiring
+  of the eleven units. Five other files have 580 to 770 lines, but none has
+  more than about 380 lines of statements and instances once its port list
+  and declarations are left out, so they are not split further.
 - Formal reach. The ordering table proof is bounded at depth 11, because the
   invariants on its list links, stamps and ageing that induction needs are
   not written. The read ordering point, the retire of every allocated
