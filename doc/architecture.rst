@@ -1002,54 +1002,54 @@ times are well above the CPU times because of the shared load.
      - DRC
      - Run time
      - Target
+   * - ``maint_atomic``
+     - mid
+     - 2,850
+     - 3,095
+     - 415.8
+     - 0
+     - +1,215.7
+     - +10.1 (WC)
+     - 0
+     - 26 min
+     - ``make pnr-maint_atomic``
+   * - ``apb_regs``
+     - mid
+     - 4,794
+     - 5,917
+     - 722.1
+     - 0
+     - +540.5
+     - +10.3 (WC)
+     - 0
+     - 60 min
+     - ``make pnr-apb_regs``
    * - ``addr_map``
      - mid
-     - 4,114
+     - 4,111
      - 4,906
      - 500.1
      - 0
      - +193.7
      - +144.4
      - 0
-     - 40 min
+     - 40 min, earlier flow
      - ``make pnr-addr_map``
-   * - ``maint_atomic``
-     - mid
-     - 2,987
-     - 2,978
-     - 401.5
-     - 0
-     - +1,015.8
-     - +6.8 (WC)
-     - 0
-     - 22 min
-     - ``make pnr-maint_atomic``
    * - ``snoop_engine``
      - mid
-     - 4,509
-     - stopped in routing
-     -
-     -
-     -
-     -
-     -
-     -
+     - 5,028
+     - 7,601
+     - 894.9
+     - 0
+     - +408.4
+     - +10.2 (WC)
+     - 0
+     - 62 min
      - ``make pnr-snoop_engine``
-   * - ``apb_regs``
-     - mid
-     - 4,717
-     - stopped in routing
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-apb_regs``
    * - ``error_unit``
      - mid
-     - 9,471
-     - not run
+     - 9,626
+     - stopped in detailed routing
      -
      -
      -
@@ -1059,29 +1059,29 @@ times are well above the CPU times because of the shared load.
      - ``make pnr-error_unit``
    * - ``fabric_port``
      - mid
-     - 12,266
-     - not run
+     - 12,198
+     - fails at the clock tree
      -
      -
      -
-     -
+     - -127.9 after hold repair
      -
      -
      - ``make pnr-fabric_port``
    * - ``axi_front``
      - mid
-     - 13,056
-     - not run
+     - 14,119
+     - fails at the clock tree
      -
      -
      -
-     -
+     - -66.7 after hold repair
      -
      -
      - ``make pnr-axi_front``
    * - ``resp_rob``
      - small
-     - -
+     - not read
      - not run
      -
      -
@@ -1092,7 +1092,7 @@ times are well above the CPU times because of the shared load.
      - ``make pnr-resp_rob``
    * - ``read_tracker``
      - small
-     - -
+     - not read
      - not run
      -
      -
@@ -1103,7 +1103,7 @@ times are well above the CPU times because of the shared load.
      - ``make pnr-read_tracker``
    * - ``order_table``
      - small
-     - -
+     - not read
      - not run
      -
      -
@@ -1114,7 +1114,7 @@ times are well above the CPU times because of the shared load.
      - ``make pnr-order_table``
    * - ``write_tracker``
      - small
-     - -
+     - not read
      - not run
      -
      -
@@ -1125,7 +1125,7 @@ times are well above the CPU times because of the shared load.
      - ``make pnr-write_tracker``
    * - ``top``
      - small
-     - 132,998
+     - 114,501
      - not run
      -
      -
@@ -1140,10 +1140,26 @@ build (``make synth-mid``, ``make synth-small``). The small-build figures of
 the four large units were not read. Cells (layout) and area are the flow's
 final standard-cell count and area, with the buffers it inserted. Run time is
 the sum of the flow's step times on a shared machine, with 3 threads for the
-address map and 2 for the maintenance unit. The maintenance run peaked at
-1.8 GB and spent 14 of its 22 minutes in detailed routing. A slack marked (WC) in the hold column is the worst
-hold path over both corners and fell at WC, so the BC hold slack is no
-smaller.
+address map and 2 for the other units. The address map was laid out with the
+slang front end of the previous release on the same address map RTL. The
+maintenance run peaked at 2.7 GB and the APB registers at 2.4 GB. A slack
+marked (WC) in the hold column is the worst hold path over both corners and
+fell at WC, so the BC hold slack is no smaller.
+
+The front end and the fabric port stop at the clock tree step. Once the tree
+is built, 1,278 and 1,695 of their flops fed from input ports violate hold
+by up to 66.7 and 127.9 ps. A port's minimum input delay of 50 ps is taken
+from the ideal clock edge, while the flops see the tree's insertion delay,
+and the resizer stops at its buffer limit (2,951 and 3,142 hold buffers)
+before it has repaired them. The fix is to budget the minimum input delay
+for the launching unit's own clock tree, or to register these inputs. Both
+runs are first attempts.
+
+The pins of a unit must fit along its die edge, about ten per micron, so the
+snoop engine (2,224 pins) and fabric port (3,537) are laid out at 20%
+utilization and the error unit (3,563) at 10%. At 40% the snoop engine's
+pin placement failed. The error unit run was stopped in its first detailed
+routing pass, with 3,052 violations, after about 80 minutes.
 
 Note that the BC Liberty files of the platform come from a later release than
 the WC files, and the flow warns (STA-1111) that the timing groups of the

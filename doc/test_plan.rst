@@ -698,14 +698,13 @@ reaches 128 of 128 write and 256 of 256 read trackers and passes, and it runs
 800 bursts so that the phases after the fill phases still retry on both lanes
 (42 write and 34 read retries with seed 49).
 
-The list now holds 284 runs. On the current design ``make -j8 regress``
-took 6 minutes after ``.ci/run`` had built the testbenches, and 280 runs
-passed. The 4 failures are stress runs short of their own stimulus goals:
-``regress_stress_full_3006`` and ``_3008`` reach 125 and 127 of 128 write
-trackers at once, and ``regress_stress_full_3003`` and
-``regress_stress_mid_2102`` see no retry on one lane. An earlier run had 5
-atomic_random failures, which came from the reference model's expected
-poison and are fixed in the model.
+The list now holds 308 runs, with two seeds of each port meeting test at
+the small and mid builds. On the current design ``make -j6 regress`` took 13
+minutes on a shared machine, including the build of the full testbench, and
+all 308 runs passed. An earlier run had 4 stress runs short of their own
+stimulus goals (``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
+``regress_stress_mid_2102``) and 5 atomic_random failures that came from the
+reference model's expected poison.
 
 The fill phases then left out retries and let answers free trackers before
 the last ones filled. They now hold the filled lane's answers and retry on

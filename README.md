@@ -165,7 +165,7 @@ and checked against its target. Run a single test with `make test-<name>`.
 | The same, mid build | at most 4 cycles | 4 cycles | `make test-top_read_latency_mid` |
 | No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | 97.6% | `make test-top_no_snoop_rate_full` |
 | 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | 97.2% | `make test-top_unaligned_rate_full` |
-| Snoop answer, every snoop of every top-level test | at most 24 cycles | 5 cycles worst | `make test` (the home model checks each snoop) |
+| Snoop answer, every snoop of every top-level test | at most 24 cycles | within 24 cycles in every run (the home model checks each snoop and fails the test otherwise) | `make test` |
 
 The bus figures count W or R handshakes per cycle from the first to the last
 handshake of the test.
@@ -210,8 +210,8 @@ end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
 | maintenance and atomics | mid | 3,095 | 415.8 um2 | +1,215.7 ps | +10.1 ps | 0 | 26 min | `make pnr-maint_atomic` |
 | APB registers | mid | 5,917 | 722.1 um2 | +540.5 ps | +10.3 ps | 0 | 60 min | `make pnr-apb_regs` |
 | address map (earlier flow, same RTL) | mid | 4,906 | 500.1 um2 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
-| snoop engine | mid | SNOOPROW |
-| error unit | mid | ERRORROW |
+| snoop engine | mid, 20% utilization | 7,601 | 894.9 um2 | +408.4 ps | +10.2 ps | 0 | 62 min | `make pnr-snoop_engine` |
+| error unit | mid, 10% utilization | stopped in detailed routing | | | | | | `make pnr-error_unit` |
 | front end | mid | fails at clock tree: hold repair stops at its buffer limit, -66.7 ps | | | | | | `make pnr-axi_front` |
 | fabric port | mid | fails at clock tree: hold repair stops at its buffer limit, -127.9 ps | | | | | | `make pnr-fabric_port` |
 | reorder unit, read tracker, ordering table, write tracker | small | not run | | | | | | `make pnr-<unit>` |
@@ -229,7 +229,10 @@ times with two threads on a machine shared with other jobs.
 The gate-level runs used a netlist of the RTL at the start of this release's
 timing changes, mapped with the ABC area script.
 
-REGRESSTEXT
+`make regress` ran all 308 runs of `dv/regress.list` on this release in 13
+minutes with 6 jobs on the shared machine, including the full-build
+testbench: 308 passed and 0 failed. The four stress seeds that missed their
+own stimulus goals before now fill every tracker and retry on both lanes.
 
 ## Known issues
 
@@ -270,18 +273,22 @@ reading, or a point that is not met. No test of `make test` fails and
     the AW splitter through the ordering table into the read tracker's
     entry state. Moving it to the link stage changes the read tracker's
     ports and was not done.
-- Layout. Only the maintenance unit, the APB registers and the address map
-  are laid out clean, the address map with the flow of the previous release
-  on the same RTL. LAYOUTSTATE The front end and the fabric port fail
-  at the clock tree step. After the clock tree is built, 1,278 and 1,695 of
+- Layout, so there is no release 1.0. Only the maintenance unit, the APB
+  registers, the snoop engine and the address map are laid out clean, the
+  address map with the flow of the previous release on the same RTL. The
+  error unit, laid out at 10% utilization for its 3,563 pins, was still in
+  its first detailed routing pass (3,052 violations) after about 80 minutes
+  and was stopped. The front end and the fabric port fail at the clock tree
+  step. After the clock tree is built, 1,278 and 1,695 of
   their flops fed from input ports violate hold by up to 66.7 and 127.9 ps,
   because a port's minimum input delay of 50 ps is taken from the ideal
   clock edge while the flops see the clock tree's insertion delay, and the
   hold repair stops at the resizer's buffer limit. Budgeting the minimum
   input delay for the launching unit's own clock tree, or registering these
-  inputs, is the next attempt. The reorder unit, read tracker, ordering table
-  and write tracker have not been run at the small build. The top is not laid out: the small build has about
-  115,000 cells, over the 60,000 cells we allow a run, and the route that
+  inputs, is the next attempt. The reorder unit, read tracker, ordering
+  table and write tracker have not been run at the small build. The top is
+  not laid out: the small build has about 115,000 cells, over the 60,000
+  cells we allow a run, and the route that
   places laid-out units as blocks in the top was not tried. `iocb_top.v`
   holds no logic of its own besides one assignment, so its glue is wiring.
   The router's first pass leaves over 1,300 violations on M2 even in a unit
