@@ -334,8 +334,7 @@ module iocb_axi_front #(
   // and an atomic is open on both sides. An atomic needs room for one more
   // read than an AR does, because both may be taken in the same cycle.
   assign aw_opcode = s_axi_awuser[IOCB_AXUSER_OPCODE_LSB+:IOCB_OPCODE_WIDTH];
-  assign aw_atomic = aw_opcode == IOCB_AXOP_ATOMIC_ADD || aw_opcode == IOCB_AXOP_ATOMIC_SWAP ||
-      aw_opcode == IOCB_AXOP_ATOMIC_CAS;
+  assign aw_atomic = iocb_is_atomic(aw_opcode);
   assign aw_room = write_open_reg < WRITE_OPEN_LIMIT &&
       (!aw_atomic || read_open_reg < ATOMIC_OPEN_LIMIT);
   assign ar_room = read_open_reg < READ_OPEN_LIMIT;

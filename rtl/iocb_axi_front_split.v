@@ -363,8 +363,7 @@ module iocb_axi_front_split #(
   wire atomic_bad;
   wire atomic_device;
 
-  assign is_atomic = (WRITE != 0) && (head_opcode == IOCB_AXOP_ATOMIC_ADD ||
-      head_opcode == IOCB_AXOP_ATOMIC_SWAP || head_opcode == IOCB_AXOP_ATOMIC_CAS);
+  assign is_atomic = (WRITE != 0) && iocb_is_atomic(head_opcode);
   assign is_cas = head_opcode == IOCB_AXOP_ATOMIC_CAS;
   assign head_span = head_size + {{(IOCB_AXI_SIZE_WIDTH - 1) {1'b0}}, is_cas};
   assign span_mask = ~(LINE_LAST_BYTE << head_span);

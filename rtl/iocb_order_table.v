@@ -277,8 +277,7 @@ module iocb_order_table #(
 
   assign write_is_barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
   assign write_is_device = s_wline_rtype == IOCB_RTYPE_DEVICE;
-  assign write_is_atomic = s_wline_opcode == IOCB_AXOP_ATOMIC_ADD ||
-      s_wline_opcode == IOCB_AXOP_ATOMIC_SWAP || s_wline_opcode == IOCB_AXOP_ATOMIC_CAS;
+  assign write_is_atomic = iocb_is_atomic(s_wline_opcode);
   assign read_is_device = s_rline_rtype == IOCB_RTYPE_DEVICE;
   assign read_take = s_rline_valid && s_rline_ready;
   assign barrier_in_link = link_write_valid_reg && link_write_barrier_reg;

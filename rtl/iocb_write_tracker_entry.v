@@ -270,8 +270,7 @@ module iocb_write_tracker_entry #(
   // the home matches a write-back by its ID.
   assign drain_pending = reports_pending | write_back_pending;
 
-  assign alloc_atomic = alloc_opcode == IOCB_AXOP_ATOMIC_ADD ||
-      alloc_opcode == IOCB_AXOP_ATOMIC_SWAP || alloc_opcode == IOCB_AXOP_ATOMIC_CAS;
+  assign alloc_atomic = iocb_is_atomic(alloc_opcode);
   assign filled_state = device_reg ? STATE_DEVICE_WAIT :
       (atomic_reg != {IOCB_OPCODE_WIDTH{1'b0}}) ? STATE_ATOMIC_WAIT : STATE_ASK;
 

@@ -28,6 +28,14 @@ localparam [3:0] IOCB_AXOP_ATOMIC_ADD = 4'h4;   // AW only
 localparam [3:0] IOCB_AXOP_ATOMIC_SWAP = 4'h5;  // AW only
 localparam [3:0] IOCB_AXOP_ATOMIC_CAS = 4'h6;   // AW only
 
+function automatic iocb_is_atomic;
+  input [3:0] axuser_opcode;
+  begin
+    iocb_is_atomic = axuser_opcode == IOCB_AXOP_ATOMIC_ADD ||
+        axuser_opcode == IOCB_AXOP_ATOMIC_SWAP || axuser_opcode == IOCB_AXOP_ATOMIC_CAS;
+  end
+endfunction
+
 // AXI FIELD WIDTHS
 localparam IOCB_AXI_LEN_WIDTH = 8;
 localparam IOCB_AXI_SIZE_WIDTH = 3;
