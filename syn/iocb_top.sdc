@@ -16,8 +16,14 @@ if {[llength $clk_port] > 0} {
 # INTERFACE BUDGETS
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports -quiet rst_n]]
 
+# The minimum input delay covers the clock tree of the launching unit as well
+# as its clock-to-output time. Every unit input comes from a flop of another
+# unit behind a tree of about the same insertion delay, while the delay is
+# taken from the ideal edge here and the capturing flops see their own tree.
+# With 50 ps, hold repair at the clock tree step ran out of buffers on the
+# front end and the fabric port.
 set_input_delay -clock $clk_name -max 600 $data_inputs
-set_input_delay -clock $clk_name -min 50 $data_inputs
+set_input_delay -clock $clk_name -min 150 $data_inputs
 set_output_delay -clock $clk_name -max 600 [all_outputs]
 set_output_delay -clock $clk_name -min 50 [all_outputs]
 
