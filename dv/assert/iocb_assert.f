@@ -21,6 +21,7 @@ dv/assert/iocb_snoop_count_checker.sv
 dv/assert/iocb_snoop_bind.sv
 dv/assert/iocb_snoop_answer_checker.sv
 dv/assert/iocb_ownership_checker.sv
+dv/assert/iocb_ownership_sva.sv
 dv/assert/iocb_commit_select_checker.sv
 dv/assert/iocb_commit_order_checker.sv
 dv/assert/iocb_bresp_checker.sv

@@ -387,3 +387,232 @@ module iocb_rbeat_env #(
       !(s_start_valid && owed_flat[s_start_burst*BEAT_COUNT_WIDTH+:BEAT_COUNT_WIDTH] != 0));
 
 endmodule
+
+// HOME SIDE OF THE OWNERSHIP PROOF
+// The home answers each request of a write tracker once, with the answer
+// its opcode calls for (H2), and sends a credit grant only to a retried
+// request. It grants a line only while no other tracker holds it, counting a
+// tracker as holding its line from the grant until its write-back leaves or
+// its release is decided (H4, H5). The real home learns of a release only
+// when SNOOP_RELEASED arrives, later than this, so the rule here allows
+// every grant that the home can send. The ordering table allocates the head
+// of the free list, and the front end reports the last beat of each line
+// once, and an atomic is never allocated in a device region, because the
+// front end refuses it. An atomic result comes only for an ATOMIC message
+// that left. The
+// home sends a snoop only while fewer than SNOOP_DEPTH of its snoops are
+// unanswered, which the snoop credits guarantee (H9 and the reserve rule).
+module iocb_owner_home_env #(
+    parameter WRITE_TRACKERS = 4,
+    parameter LINE_ADDR_WIDTH = 42,
+    parameter SNOOP_DEPTH = 8
+) (
+    clk,
+    rst_n,
+    wt_free_valid,
+    wt_free_index,
+    wt_alloc_valid,
+    wt_alloc_index,
+    wt_alloc_opcode,
+    wt_alloc_rtype,
+    line_done_valid,
+    line_done_index,
+    wt_line_flat,
+    m_wreq_valid,
+    m_wreq_ready,
+    m_wreq_opcode,
+    m_wreq_index,
+    m_wreq_allow_retry,
+    m_wb_valid,
+    m_wb_ready,
+    m_wb_index,
+    m_wb_comp,
+    m_wb_atomic,
+    s_wrsp_valid,
+    s_wrsp_opcode,
+    s_wrsp_index,
+    s_wregrant_valid,
+    s_wregrant_index,
+    s_wdat_valid,
+    s_wdat_index,
+    snp_release_valid,
+    snp_release_index,
+    s_atomic_done_valid,
+    s_atomic_done_ready,
+    s_atomic_done_index,
+    s_snp_valid,
+    m_snprsp_valid,
+    m_snprsp_ready
+);
+
+  `include "iocb_defs.vh"
+
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam INSIDE_WIDTH = $clog2(SNOOP_DEPTH + 1);
+
+  input wire clk;
+  input wire rst_n;
+  input wire wt_free_valid;
+  input wire [WT_INDEX_WIDTH-1:0] wt_free_index;
+  input wire wt_alloc_valid;
+  input wire [WT_INDEX_WIDTH-1:0] wt_alloc_index;
+  input wire [IOCB_OPCODE_WIDTH-1:0] wt_alloc_opcode;
+  input wire [IOCB_RTYPE_WIDTH-1:0] wt_alloc_rtype;
+  input wire line_done_valid;
+  input wire [WT_INDEX_WIDTH-1:0] line_done_index;
+  input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
+  input wire m_wreq_valid;
+  input wire m_wreq_ready;
+  input wire [IOCB_FAB_OPCODE_WIDTH-1:0] m_wreq_opcode;
+  input wire [WT_INDEX_WIDTH-1:0] m_wreq_index;
+  input wire m_wreq_allow_retry;
+  input wire m_wb_valid;
+  input wire m_wb_ready;
+  input wire [WT_INDEX_WIDTH-1:0] m_wb_index;
+  input wire m_wb_comp;
+  input wire [IOCB_OPCODE_WIDTH-1:0] m_wb_atomic;
+  input wire s_wrsp_valid;
+  input wire [IOCB_FAB_OPCODE_WIDTH-1:0] s_wrsp_opcode;
+  input wire [WT_INDEX_WIDTH-1:0] s_wrsp_index;
+  input wire s_wregrant_valid;
+  input wire [WT_INDEX_WIDTH-1:0] s_wregrant_index;
+  input wire s_wdat_valid;
+  input wire [WT_INDEX_WIDTH-1:0] s_wdat_index;
+  input wire snp_release_valid;
+  input wire [WT_INDEX_WIDTH-1:0] snp_release_index;
+  input wire s_atomic_done_valid;
+  input wire s_atomic_done_ready;
+  input wire [WT_INDEX_WIDTH-1:0] s_atomic_done_index;
+  input wire s_snp_valid;
+  input wire m_snprsp_valid;
+  input wire m_snprsp_ready;
+
+  reg [INSIDE_WIDTH-1:0] snoops_inside;  // sent by the home, not yet answered
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snoops_inside <= {INSIDE_WIDTH{1'b0}};
+    end else begin
+      snoops_inside <= snoops_inside + s_snp_valid - (m_snprsp_valid & m_snprsp_ready);
+    end
+  end
+
+  snoop_on_credit :
+  assume property (@(posedge clk) !(s_snp_valid && snoops_inside >= SNOOP_DEPTH));
+
+  wire request_sent;
+  wire data_sent;
+  wire [WRITE_TRACKERS-1:0] grant_onehot;
+  wire [WRITE_TRACKERS-1:0] holding_flat;
+
+  assign request_sent = m_wreq_valid & m_wreq_ready;
+  assign data_sent = m_wb_valid & m_wb_ready;
+
+  genvar tracker;
+  genvar other;
+  generate
+    for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [WT_INDEX_WIDTH-1:0] INDEX = tracker;
+      reg asked;  // ownership request at the home, not yet answered
+      reg asked_data;
+      reg asked_retry;
+      reg device_sent;  // device write at the home, not yet completed
+      reg retried;  // RETRY taken, credit grant not yet sent
+      reg atomic_sent;
+      reg filling;
+      reg holding;  // as the home sees it
+      wire request_here;
+      wire rsp_here;
+      wire dat_here;
+      wire release_here;
+      wire write_back_here;
+
+      assign request_here = request_sent && m_wreq_index == INDEX;
+      assign rsp_here = s_wrsp_valid && s_wrsp_index == INDEX;
+      assign dat_here = s_wdat_valid && s_wdat_index == INDEX;
+      assign release_here = snp_release_valid && snp_release_index == INDEX;
+      assign write_back_here = data_sent && m_wb_index == INDEX && !m_wb_comp && m_wb_atomic == 0;
+      assign grant_onehot[tracker] = (rsp_here && s_wrsp_opcode == IOCB_RSP_GRANT) || dat_here;
+      assign holding_flat[tracker] = holding;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          asked <= 1'b0;
+          asked_data <= 1'b0;
+          asked_retry <= 1'b0;
+          device_sent <= 1'b0;
+          retried <= 1'b0;
+          atomic_sent <= 1'b0;
+          filling <= 1'b0;
+          holding <= 1'b0;
+        end else begin
+          if (request_here) begin
+            asked <= 1'b1;
+            asked_data <= m_wreq_opcode == IOCB_REQ_OWN_DATA;
+            asked_retry <= m_wreq_allow_retry;
+          end else if (rsp_here || dat_here) begin
+            asked <= 1'b0;
+          end
+          if (data_sent && m_wb_index == INDEX && m_wb_comp) begin
+            device_sent <= 1'b1;
+          end else if (rsp_here) begin
+            device_sent <= 1'b0;
+          end
+          if (rsp_here && s_wrsp_opcode == IOCB_RSP_RETRY) begin
+            retried <= 1'b1;
+          end else if (s_wregrant_valid && s_wregrant_index == INDEX) begin
+            retried <= 1'b0;
+          end
+          if (data_sent && m_wb_index == INDEX && m_wb_atomic != 0) begin
+            atomic_sent <= 1'b1;
+          end else if (s_atomic_done_valid && s_atomic_done_ready && s_atomic_done_index == INDEX) begin
+            atomic_sent <= 1'b0;
+          end
+          if (wt_alloc_valid && wt_alloc_index == INDEX) begin
+            filling <= !(line_done_valid && line_done_index == INDEX);
+          end else if (line_done_valid && line_done_index == INDEX) begin
+            filling <= 1'b0;
+          end
+          holding <= grant_onehot[tracker] || (holding && !write_back_here && !release_here);
+        end
+      end
+
+      // ANSWERS
+      response_answers :
+      assume property (@(posedge clk) !(rsp_here && !(
+          (asked && !asked_data && s_wrsp_opcode == IOCB_RSP_GRANT) ||
+          (asked && asked_retry && s_wrsp_opcode == IOCB_RSP_RETRY) ||
+          (device_sent && s_wrsp_opcode == IOCB_RSP_COMPLETION))));
+      grant_data_answers :
+      assume property (@(posedge clk) !(dat_here && (!(asked && asked_data) || rsp_here)));
+      credit_grant_after_retry :
+      assume property (@(posedge clk) !(s_wregrant_valid && s_wregrant_index == INDEX && !retried));
+      result_after_atomic :
+      assume property (@(posedge clk) !(s_atomic_done_valid && s_atomic_done_index == INDEX && !atomic_sent));
+
+      // FRONT END
+      line_done_once :
+      assume property (@(posedge clk) !(line_done_valid && line_done_index == INDEX &&
+          !filling && !(wt_alloc_valid && wt_alloc_index == INDEX)));
+
+      // ONE HOLDER PER LINE
+      for (other = 0; other < WRITE_TRACKERS; other = other + 1) begin : g_other
+        if (other != tracker) begin : g_pair
+          grant_free_line :
+          assume property (@(posedge clk) !(grant_onehot[tracker] &&
+              (holding_flat[other] || grant_onehot[other]) &&
+              wt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] ==
+              wt_line_flat[other*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]));
+        end
+      end
+    end
+  endgenerate
+
+  alloc_free_head :
+  assume property (@(posedge clk)
+      !(wt_alloc_valid && !(wt_free_valid && wt_alloc_index == wt_free_index)));
+  no_device_atomic :
+  assume property (@(posedge clk)
+      !(wt_alloc_valid && iocb_is_atomic(wt_alloc_opcode) && wt_alloc_rtype == IOCB_RTYPE_DEVICE));
+
+endmodule

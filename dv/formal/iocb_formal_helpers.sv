@@ -487,3 +487,359 @@ module iocb_bresp_chain_checker #(
   endgenerate
 
 endmodule
+
+// OWNERSHIP PROOF STATE
+// Ties the record of the ownership checker and the home model of the
+// ownership proof to the tracker states, the request register and the
+// write-back pipeline. Every committed write has exactly one write-back in
+// the read stage or in one of the two output queues until the port takes it.
+module iocb_owner_state_checker #(
+    parameter WRITE_TRACKERS = 4,
+    parameter QUEUE_DEPTH = 3,
+    parameter SNOOP_DEPTH = 8
+) (
+    clk,
+    rst_n,
+    state_flat,
+    device,
+    launched,
+    sent_own_data,
+    sent_allow_retry,
+    busy,
+    write_back_pending,
+    parked,
+    live,
+    in_use,
+    write_back_owed,
+    owned,
+    hold_owed,
+    asked,
+    asked_data,
+    asked_retry,
+    device_sent,
+    retried,
+    atomic_sent,
+    filling,
+    holding,
+    atomic_flat,
+    wreq_valid,
+    wreq_index,
+    wreq_opcode,
+    wreq_allow_retry,
+    stage_valid,
+    stage_issue,
+    stage_reserved,
+    stage_onehot,
+    normal_count,
+    normal_read_pointer,
+    normal_write_pointer,
+    normal_flags,
+    normal_entries,
+    reserved_count,
+    reserved_read_pointer,
+    reserved_write_pointer,
+    reserved_flags,
+    reserved_entries,
+    device_done,
+    device_done_index,
+    slot_valid,
+    slot_done,
+    slot_extra,
+    snoop_stage,
+    snoop_queue_count,
+    snoops_inside,
+    slot_older_flat,
+    slot_tracker_flat
+);
+
+  `include "iocb_defs.vh"
+
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam STATE_WIDTH = 4;
+  localparam COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam POINTER_WIDTH = $clog2(QUEUE_DEPTH);
+  localparam SLOT_WIDTH = WT_INDEX_WIDTH + 1 + IOCB_OPCODE_WIDTH;  // index, device, atomic
+  localparam [STATE_WIDTH-1:0] STATE_FREE = 4'd0;
+  localparam [STATE_WIDTH-1:0] STATE_FILL = 4'd1;
+  localparam [STATE_WIDTH-1:0] STATE_ASK = 4'd2;
+  localparam [STATE_WIDTH-1:0] STATE_SENT = 4'd3;
+  localparam [STATE_WIDTH-1:0] STATE_RETRIED = 4'd4;
+  localparam [STATE_WIDTH-1:0] STATE_RESEND = 4'd5;
+  localparam [STATE_WIDTH-1:0] STATE_GRANTED = 4'd6;
+  localparam [STATE_WIDTH-1:0] STATE_DEVICE_WAIT = 4'd7;
+  localparam [STATE_WIDTH-1:0] STATE_DEVICE_SENT = 4'd8;
+  localparam [STATE_WIDTH-1:0] STATE_RETIRE = 4'd9;
+  localparam [STATE_WIDTH-1:0] STATE_DRAIN = 4'd10;
+  localparam [STATE_WIDTH-1:0] STATE_ATOMIC_WAIT = 4'd11;
+  localparam [STATE_WIDTH-1:0] STATE_ATOMIC_SENT = 4'd12;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [WRITE_TRACKERS*STATE_WIDTH-1:0] state_flat;
+  input wire [WRITE_TRACKERS-1:0] device;
+  input wire [WRITE_TRACKERS-1:0] launched;
+  input wire [WRITE_TRACKERS-1:0] sent_own_data;
+  input wire [WRITE_TRACKERS-1:0] sent_allow_retry;
+  input wire [WRITE_TRACKERS-1:0] busy;
+  input wire [WRITE_TRACKERS-1:0] write_back_pending;
+  input wire [WRITE_TRACKERS-1:0] parked;
+  input wire [WRITE_TRACKERS-1:0] live;
+  input wire [WRITE_TRACKERS-1:0] in_use;
+  input wire [WRITE_TRACKERS-1:0] write_back_owed;
+  input wire [WRITE_TRACKERS-1:0] owned;
+  input wire [WRITE_TRACKERS-1:0] hold_owed;
+  input wire [WRITE_TRACKERS-1:0] asked;
+  input wire [WRITE_TRACKERS-1:0] asked_data;
+  input wire [WRITE_TRACKERS-1:0] asked_retry;
+  input wire [WRITE_TRACKERS-1:0] device_sent;
+  input wire [WRITE_TRACKERS-1:0] retried;
+  input wire [WRITE_TRACKERS-1:0] atomic_sent;
+  input wire [WRITE_TRACKERS-1:0] filling;
+  input wire [WRITE_TRACKERS-1:0] holding;
+  input wire [WRITE_TRACKERS*IOCB_OPCODE_WIDTH-1:0] atomic_flat;
+  input wire wreq_valid;
+  input wire [WT_INDEX_WIDTH-1:0] wreq_index;
+  input wire [IOCB_FAB_OPCODE_WIDTH-1:0] wreq_opcode;
+  input wire wreq_allow_retry;
+  input wire stage_valid;
+  input wire stage_issue;
+  input wire stage_reserved;
+  input wire [WRITE_TRACKERS-1:0] stage_onehot;
+  input wire [COUNT_WIDTH-1:0] normal_count;
+  input wire [POINTER_WIDTH-1:0] normal_read_pointer;
+  input wire [POINTER_WIDTH-1:0] normal_write_pointer;
+  input wire [1:0] normal_flags;  // m_valid and s_ready registers
+  input wire [QUEUE_DEPTH*SLOT_WIDTH-1:0] normal_entries;  // {index, device, atomic} per slot
+  input wire [COUNT_WIDTH-1:0] reserved_count;
+  input wire [POINTER_WIDTH-1:0] reserved_read_pointer;
+  input wire [POINTER_WIDTH-1:0] reserved_write_pointer;
+  input wire [1:0] reserved_flags;
+  input wire [QUEUE_DEPTH*SLOT_WIDTH-1:0] reserved_entries;
+  input wire device_done;
+  input wire [WT_INDEX_WIDTH-1:0] device_done_index;
+  input wire [SNOOP_DEPTH-1:0] slot_valid;  // parking slots of the snoop engine
+  input wire [SNOOP_DEPTH-1:0] slot_done;
+  input wire [SNOOP_DEPTH-1:0] slot_extra;
+  input wire snoop_stage;
+  input wire [SNOOP_DEPTH-1:0] snoop_queue_count;
+  input wire [SNOOP_DEPTH-1:0] snoops_inside;
+  input wire [SNOOP_DEPTH*SNOOP_DEPTH-1:0] slot_older_flat;  // per slot, the slots parked before it
+  input wire [SNOOP_DEPTH*WT_INDEX_WIDTH-1:0] slot_tracker_flat;
+
+  // SNOOPS INSIDE THE ENGINE
+  reg [SNOOP_DEPTH-1:0] slots_used;
+  integer used;
+
+  always @* begin
+    slots_used = {SNOOP_DEPTH{1'b0}};
+    for (used = 0; used < SNOOP_DEPTH; used = used + 1) begin
+      slots_used = slots_used + slot_valid[used];
+    end
+  end
+
+  snoops_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoops_inside == snoop_stage + slots_used + snoop_queue_count &&
+      (slot_done & ~slot_valid) == {SNOOP_DEPTH{1'b0}} && snoops_inside <= SNOOP_DEPTH);
+
+  // The parked slots are in a strict order of age, so exactly one answer
+  // leaves per cycle.
+  genvar first;
+  genvar second;
+  genvar third;
+  generate
+    for (first = 0; first < SNOOP_DEPTH; first = first + 1) begin : g_first
+      slot_older_parked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(slot_older_flat[first*SNOOP_DEPTH+first] ||
+            (slot_older_flat[first*SNOOP_DEPTH+:SNOOP_DEPTH] & ~slot_valid) != {SNOOP_DEPTH{1'b0}}));
+      for (second = 0; second < SNOOP_DEPTH; second = second + 1) begin : g_second
+        if (second != first) begin : g_pair
+          slot_order_total :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              !(slot_valid[first] && slot_valid[second] &&
+                slot_older_flat[first*SNOOP_DEPTH+second] == slot_older_flat[second*SNOOP_DEPTH+first]));
+          for (third = 0; third < SNOOP_DEPTH; third = third + 1) begin : g_third
+            if (third != first && third != second) begin : g_triple
+              slot_order_transitive :
+              assert property (@(posedge clk) disable iff (!rst_n)
+                  !(slot_older_flat[first*SNOOP_DEPTH+second] && slot_older_flat[second*SNOOP_DEPTH+third] &&
+                    !slot_older_flat[first*SNOOP_DEPTH+third]));
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // QUEUE OCCUPANCY
+  wire [QUEUE_DEPTH-1:0] normal_used;
+  wire [QUEUE_DEPTH-1:0] reserved_used;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_slot
+      localparam [POINTER_WIDTH-1:0] SLOT = slot;
+      wire [POINTER_WIDTH:0] normal_distance;
+      wire [POINTER_WIDTH:0] reserved_distance;
+
+      assign normal_distance = (SLOT >= normal_read_pointer) ? SLOT - normal_read_pointer :
+          SLOT + QUEUE_DEPTH - normal_read_pointer;
+      assign reserved_distance = (SLOT >= reserved_read_pointer) ? SLOT - reserved_read_pointer :
+          SLOT + QUEUE_DEPTH - reserved_read_pointer;
+      assign normal_used[slot] = normal_distance < normal_count;
+      assign reserved_used[slot] = reserved_distance < reserved_count;
+    end
+  endgenerate
+
+  queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_read_pointer < QUEUE_DEPTH && reserved_read_pointer < QUEUE_DEPTH &&
+      normal_count <= QUEUE_DEPTH && reserved_count <= QUEUE_DEPTH &&
+      normal_write_pointer < QUEUE_DEPTH && reserved_write_pointer < QUEUE_DEPTH);
+  normal_queue_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_write_pointer == (normal_read_pointer + normal_count) % QUEUE_DEPTH &&
+      normal_flags[1] == (normal_count != 0) && !(normal_flags[0] && normal_count == QUEUE_DEPTH));
+  reserved_queue_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved_write_pointer == (reserved_read_pointer + reserved_count) % QUEUE_DEPTH &&
+      reserved_flags[1] == (reserved_count != 0) && !(reserved_flags[0] && reserved_count == QUEUE_DEPTH));
+  stage_one_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(stage_valid && (stage_onehot == 0 || (stage_onehot & (stage_onehot - 1'b1)) != 0)));
+
+  genvar tracker;
+  generate
+    for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [WT_INDEX_WIDTH-1:0] INDEX = tracker;
+      wire [STATE_WIDTH-1:0] state;
+      wire in_stage;
+      wire atomic_write;
+      wire [2:0] own_queued;  // ownership write-backs of this tracker in the pipeline
+      reg waited_on;  // a parking slot waits on this write
+      reg held_here;  // the holding slot of this write waits
+      integer parking;
+      reg [2:0] own_sum;
+      reg [2:0] issue_sum;  // device writes and atomics in the pipeline
+      reg [2:0] reserved_sum;
+      reg entries_match;  // queued entries carry the kind of their tracker
+      integer entry;
+
+      assign state = state_flat[tracker*STATE_WIDTH+:STATE_WIDTH];
+      assign in_stage = stage_valid && stage_onehot[tracker];
+      assign atomic_write = atomic_flat[tracker*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH] != 0;
+
+      always @* begin
+        waited_on = 1'b0;
+        held_here = 1'b0;
+        for (parking = 0; parking < SNOOP_DEPTH; parking = parking + 1) begin
+          if (slot_valid[parking] && !slot_done[parking] &&
+              slot_tracker_flat[parking*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == INDEX) begin
+            waited_on = 1'b1;
+            held_here = held_here | !slot_extra[parking];
+          end
+        end
+      end
+
+      always @* begin
+        own_sum = {2'b00, in_stage && !stage_issue};
+        issue_sum = {2'b00, in_stage && stage_issue};
+        entries_match = !(in_stage && stage_issue != (device[tracker] || atomic_write));
+        reserved_sum = {2'b00, in_stage && stage_reserved};
+        for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
+          if (normal_used[entry] && normal_entries[entry*SLOT_WIDTH+1+IOCB_OPCODE_WIDTH+:WT_INDEX_WIDTH] == INDEX) begin
+            entries_match = entries_match &&
+                normal_entries[entry*SLOT_WIDTH+IOCB_OPCODE_WIDTH] == (device[tracker] && !atomic_write) &&
+                normal_entries[entry*SLOT_WIDTH+:IOCB_OPCODE_WIDTH] ==
+                atomic_flat[tracker*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH];
+            own_sum = own_sum + (!normal_entries[entry*SLOT_WIDTH+IOCB_OPCODE_WIDTH] &&
+                normal_entries[entry*SLOT_WIDTH+:IOCB_OPCODE_WIDTH] == 0);
+            issue_sum = issue_sum + (normal_entries[entry*SLOT_WIDTH+IOCB_OPCODE_WIDTH] ||
+                normal_entries[entry*SLOT_WIDTH+:IOCB_OPCODE_WIDTH] != 0);
+          end
+          if (reserved_used[entry] && reserved_entries[entry*SLOT_WIDTH+1+IOCB_OPCODE_WIDTH+:WT_INDEX_WIDTH] == INDEX) begin
+            entries_match = entries_match &&
+                reserved_entries[entry*SLOT_WIDTH+IOCB_OPCODE_WIDTH] == (device[tracker] && !atomic_write) &&
+                reserved_entries[entry*SLOT_WIDTH+:IOCB_OPCODE_WIDTH] ==
+                atomic_flat[tracker*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH];
+            own_sum = own_sum + (!reserved_entries[entry*SLOT_WIDTH+IOCB_OPCODE_WIDTH] &&
+                reserved_entries[entry*SLOT_WIDTH+:IOCB_OPCODE_WIDTH] == 0);
+            issue_sum = issue_sum + (reserved_entries[entry*SLOT_WIDTH+IOCB_OPCODE_WIDTH] ||
+                reserved_entries[entry*SLOT_WIDTH+:IOCB_OPCODE_WIDTH] != 0);
+            reserved_sum = reserved_sum + 1'b1;
+          end
+        end
+      end
+
+      // RECORDS AGAINST THE TRACKER STATE
+      live_is_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live[tracker] == (state != STATE_FREE && state != STATE_DRAIN) && busy[tracker] == live[tracker]);
+      in_use_is_not_free :
+      assert property (@(posedge clk) disable iff (!rst_n) in_use[tracker] == (state != STATE_FREE));
+      owed_is_pending :
+      assert property (@(posedge clk) disable iff (!rst_n) write_back_owed[tracker] == write_back_pending[tracker]);
+      owned_is_granted_or_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          owned[tracker] == (state == STATE_GRANTED || write_back_pending[tracker]) &&
+          holding[tracker] == owned[tracker]);
+      pending_in_drain :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(write_back_pending[tracker] && state != STATE_DRAIN));
+      filling_is_fill :
+      assert property (@(posedge clk) disable iff (!rst_n) filling[tracker] == (state == STATE_FILL));
+      retried_is_retried :
+      assert property (@(posedge clk) disable iff (!rst_n) retried[tracker] == (state == STATE_RETRIED));
+
+      // REQUESTS
+      asked_is_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          asked[tracker] == (state == STATE_SENT && !(wreq_valid && wreq_index == INDEX)));
+      asked_kind :
+      assert property (@(posedge clk) disable iff (!rst_n) !(asked[tracker] &&
+          (asked_data[tracker] != sent_own_data[tracker] || asked_retry[tracker] != sent_allow_retry[tracker])));
+      request_register :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(wreq_valid && wreq_index == INDEX && state != STATE_SENT));
+      request_register_kind :
+      assert property (@(posedge clk) disable iff (!rst_n) !(wreq_valid && wreq_index == INDEX &&
+          ((wreq_opcode == IOCB_REQ_OWN_DATA) != sent_own_data[tracker] ||
+           wreq_allow_retry != sent_allow_retry[tracker])));
+
+      // WRITE-BACK PIPELINE
+      one_write_back_queued :
+      assert property (@(posedge clk) disable iff (!rst_n) own_sum == {2'b00, write_back_pending[tracker]});
+      issue_queued_or_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue_sum + device_sent[tracker] + atomic_sent[tracker] ==
+          {2'b00, state == STATE_DEVICE_SENT || state == STATE_ATOMIC_SENT});
+      device_sent_state :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(device_sent[tracker] && !(state == STATE_DEVICE_SENT && launched[tracker])) &&
+          !(atomic_sent[tracker] && state != STATE_ATOMIC_SENT));
+      queued_kind :
+      assert property (@(posedge clk) disable iff (!rst_n) entries_match);
+      issue_states :
+      assert property (@(posedge clk) disable iff (!rst_n) !(device[tracker] && atomic_write) &&
+          !((state == STATE_ATOMIC_WAIT || state == STATE_ATOMIC_SENT) && !atomic_write) &&
+          !((state == STATE_DEVICE_WAIT || state == STATE_DEVICE_SENT) && !device[tracker]));
+      no_ownership_for_issue :
+      assert property (@(posedge clk) disable iff (!rst_n) !((atomic_write || device[tracker]) &&
+          (state == STATE_ASK || state == STATE_SENT || state == STATE_RETRIED ||
+           state == STATE_RESEND || state == STATE_GRANTED)));
+      reserved_after_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !((reserved_sum != 0 || parked[tracker]) && !hold_owed[tracker]));
+      parked_is_waited_on :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          parked[tracker] == waited_on && (!waited_on || held_here));
+      parked_granted :
+      assert property (@(posedge clk) disable iff (!rst_n) !(waited_on && state != STATE_GRANTED));
+      retire_register :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (state == STATE_RETIRE) == (device_done && device_done_index == INDEX));
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,44 @@
+[tasks]
+owner
+
+[options]
+mode prove
+depth 12
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . --top iocb_formal_owner iocb_formal_owner.sv iocb_formal_env.sv iocb_formal_owner_bind.sv iocb_write_tracker.v iocb_write_tracker_ack.v iocb_write_tracker_commit.v iocb_write_tracker_entry.v iocb_write_tracker_report.v iocb_write_tracker_request.v iocb_write_tracker_select.v iocb_write_tracker_writeback.v iocb_snoop_engine.v iocb_fifo.v iocb_free_list.v iocb_onehot_encoder.v iocb_popcount.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_ownership_checker.sv iocb_formal_helpers.sv
+prep -top iocb_formal_owner
+# Line data is never read by a property, so the RAM and queue bits that carry
+# it are mapped to flops and dropped as unused.
+flatten
+memory_map
+opt -full
+opt_clean
+
+[files]
+../../rtl/include/iocb_defs.vh
+../../rtl/iocb_write_tracker.v
+../../rtl/iocb_write_tracker_ack.v
+../../rtl/iocb_write_tracker_commit.v
+../../rtl/iocb_write_tracker_entry.v
+../../rtl/iocb_write_tracker_report.v
+../../rtl/iocb_write_tracker_request.v
+../../rtl/iocb_write_tracker_select.v
+../../rtl/iocb_write_tracker_writeback.v
+../../rtl/iocb_snoop_engine.v
+../../rtl/common/iocb_fifo.v
+../../rtl/common/iocb_free_list.v
+../../rtl/common/iocb_onehot_encoder.v
+../../rtl/common/iocb_popcount.v
+../../rtl/common/iocb_priority_picker.v
+../../rtl/common/iocb_rr_picker.v
+../../rtl/common/iocb_ram_1r1w.v
+../assert/iocb_ownership_checker.sv
+iocb_formal_owner.sv
+iocb_formal_owner_bind.sv
+iocb_formal_helpers.sv
+iocb_formal_env.sv
