@@ -1,5 +1,5 @@
 module iocb_formal_owner #(
-    parameter ADDR_WIDTH = 10,
+    parameter ADDR_WIDTH = 10,  // 16 lines, enough for every pattern among 4 trackers
     parameter WRITE_TRACKERS = 4,
     parameter READ_TRACKERS = 4,
     parameter B_BURSTS = 4,
