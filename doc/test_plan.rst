@@ -1243,6 +1243,18 @@ the same way.
        burst, so a burst that ends has exactly its AxLEN + 1 beats
        (``iocb_rbeat_checker``)
      - smtbmc yices, k-induction, unbounded
+   * - owner
+     - ``iocb_write_tracker`` with ``iocb_snoop_engine``
+     - no two trackers of one line hold it at once, a tracker holds a line
+       (granted, or committed with its write-back not yet taken) only
+       between a grant and the write-back or release that gives it back, a
+       write-back leaves only for a held line and a reserved one only for a
+       write that took a hold, a release reaches only a granted write, every
+       tracker is allocated only when unused, retires only while live and is
+       freed only after its retire, each tracker is in exactly one of the
+       free list, the free list head and use, and one B contribution follows
+       each retire (``iocb_ownership_checker``)
+     - smtbmc yices, k-induction, unbounded
 
 The k-induction proofs use helper assertions. Of the snoops parked on one
 write and not yet committed, exactly one took the hold and it is the
@@ -1287,6 +1299,47 @@ burst's beats up to and including it. Without them the proof did not close
 with abc pdr in 7 minutes, and a bounded run with bitwuzla took minutes per
 step past step 12.
 
+The ownership proof runs on ``iocb_formal_owner``, which holds the whole
+write tracker and the snoop engine, so that the grant, the commit, the
+release and the write-back all lie inside it. The fabric port side is free
+and follows the home model listed under Assumptions. The proof top uses
+10-bit addresses (16 lines), which is enough for every pattern of equal and
+different lines among four trackers, because the trackers and the engine
+only compare lines. The bridge sends no snoop answer with data. A held snoop
+is answered SNOOP_INVALID and its line leaves as the reserved write-back of
+the held write, so the rule for data sent with a snoop answer is the rule
+for the reserved write-back.
+
+The checker counts a line as held by a tracker from the GRANT or GRANT_DATA
+that the port delivers for it until the port takes its write-back or the
+snoop engine decides its release. A tracker believes it holds its line
+while it is granted, and after its commit until its write-back has left.
+The proof shows that a tracker believes this only while the checker counts
+the line as held, that no two trackers of one line believe it at once, and
+that the write-back and release of a tracker happen only while it holds the
+line. Together these give both halves of exclusive ownership at the
+bridge's side: after the write-back or release leaves, the tracker does not
+hold the line again before a new grant.
+
+The proof runs k-induction at depth 12. The induction step closes from
+depth 4 on, but the base case must reach a fault, and the planted faults of
+this proof fail at steps 4 to 10, most of them after a grant (step 4 at the
+earliest) and a commit. The induction rests on helper assertions
+(``iocb_owner_state_checker`` in the helper file) that tie the checker and
+the home model to the tracker states. The home model's records match the
+tracker states (a request at the home, a retried request, a device write or
+atomic on its way), the request register holds a tracker in its sent
+state, and each committed write has exactly one write-back in the read
+stage or in one of the two output queues until the port takes it. The
+commit selection helpers of the commit proof are bound as well, together
+with helpers on the snoop engine. The parked slots are in a strict order
+of age, the snoops inside the engine add up to those the home has sent and
+not seen answered, and a write is parked in the commit selection exactly
+while a parking slot waits on it. The sby script maps the RAMs and queues
+to flops before the proof, so that the line data bits, which no property
+reads, are dropped as unused. With the data kept, a bounded run of the
+whole write tracker took over a minute per step from step 9.
+
 The snoop answer bound is argued in stages, and each stage is an assertion.
 A snoop reaches the engine one cycle after the port and is decided in the
 next, so an answer entered at the decision is three cycles old a cycle later.
@@ -1318,7 +1371,7 @@ Assumptions
 ~~~~~~~~~~~
 
 All assumptions are in ``dv/formal/iocb_formal_env.sv``. The home and link
-assumptions encode H1 and H9 only.
+assumptions of the port proof encode H1 and H9 only.
 
 * Link (H1). ``m_fab_link_ack`` rises only after a cycle with
   ``m_fab_link_req`` high, and stays high while ``m_fab_link_req`` is high.
@@ -1330,7 +1383,9 @@ assumptions encode H1 and H9 only.
   its hold. The second rule is stated on the age of every parked snoop whose
   write has not committed, which is safe because a snoop parked behind the
   holding snoop is younger. The commit selection proof shows the rule for
-  the cycles in which the reserved path is free.
+  the cycles in which the reserved path is free. The owner proof shows the
+  first rule for each write (``reserved_after_hold``), which implies the
+  count that the port proof assumes.
 * Commit selection proof. No write is granted in the first cycle after
   reset. A write stays granted until it commits or is released, is not
   granted again within 5 cycles of its commit, and keeps ``may_commit``
@@ -1349,6 +1404,23 @@ assumptions encode H1 and H9 only.
 * R beat proof. A burst index is started again only after every R beat of
   its previous burst has been sent, because the read list frees the index
   at the handshake of the last beat.
+* Ownership proof (``iocb_owner_home_env``). The home answers each request
+  of a write tracker once (H2), with GRANT only for OWN_NODATA, GRANT_DATA
+  only for OWN_DATA, RETRY only for a request sent with ``allow_retry``
+  high and COMPLETION only for a device write, and sends a credit grant only
+  to a retried request. It grants a line only while no other tracker holds
+  it (H4, H5). The model counts a line as given back when the release is
+  decided, which is earlier than the home learns of it from SNOOP_RELEASED,
+  so the model allows every grant that a real home can send. The home
+  sends a snoop only while fewer than ``SNOOP_DEPTH`` of its snoops are
+  unanswered, which the snoop credits guarantee (H9 and the reserve rule).
+  The ordering table allocates only the head of the free list, the front
+  end reports the last beat of each line once and never allocates an
+  atomic in a device region (it answers it with SLVERR), and an atomic
+  result comes only for an ATOMIC message that has left, once. No
+  assumption restricts the order or timing of grants, retries, snoops,
+  commits (``wt_may_commit`` and the chain inputs are free) or the port's
+  ready signals.
 
 No assumption restricts the order of grants, retries, credit grants or
 snoops, or a snoop in the cycle of a grant. The home may send a second snoop
@@ -1430,35 +1502,78 @@ assertion. A fault whose proof still passes, or ends undecided, fails
      - rbeat
      - RLAST is also set on a beat that ends a line
      - ``last_matches_owed`` (a helper)
+   * - F16
+     - owner
+     - a committed write forgets its pending write-back after one cycle
+     - ``one_write_back_queued``, ``owed_is_pending`` and
+       ``owned_is_granted_or_pending`` (helpers)
+   * - F17
+     - owner
+     - a released write stays granted
+     - ``held_only_when_owned``
+   * - F18
+     - owner
+     - the snoop engine releases any busy write of the line
+     - ``release_while_granted``
+   * - F19
+     - owner
+     - a tracker leaves drain with its write-back or reports pending
+     - ``freed_without_ownership``
+   * - F20
+     - owner
+     - the B contribution of a retire repeats in every later cycle
+     - ``bdone_per_retire``
+   * - F21
+     - owner
+     - a retire reaches every tracker waiting for the retire port
+     - ``live_is_busy`` (a helper)
 
 Results
 ~~~~~~~
 
-``make -j4 formal`` took 436 s of wall time on 8 cores shared with other
-jobs (load average about 35). Each proof has a time-out, 600 s for the
-ordering table and 420 s for the others, and a time-out fails it.
+``make -j3 formal`` took about 640 s of wall time on 8 cores shared with
+other jobs (load average 20 to 30). Each proof has a time-out, 600 s for
+the ordering table and the owner proof and 420 s for the others, and a
+time-out fails it.
 
 ==============  ======  ==========  ======
 Proof           Result  Reach       Time
 ==============  ======  ==========  ======
-credits         pass    unbounded   23 s
-snoops          pass    unbounded   325 s
-holds           pass    unbounded   43 s
-commit          pass    unbounded   123 s
-order           pass    depth 11    405 s
-bresp           pass    unbounded   49 s
-rbeat           pass    unbounded   161 s
+credits         pass    unbounded   9 s
+snoops          pass    unbounded   134 s
+holds           pass    unbounded   18 s
+commit          pass    unbounded   58 s
+order           pass    depth 11    253 s
+bresp           pass    unbounded   15 s
+rbeat           pass    unbounded   61 s
+owner           pass    unbounded   210 s
 ==============  ======  ==========  ======
 
-All fifteen planted faults were caught, each by the assertion named in its
-row, in 7 s to 54 s.
+All 21 planted faults were caught, each by the assertion named in its row,
+F01 to F15 in 3 s to 29 s and the six faults of the owner proof in 123 s
+to 155 s.
 
-``iocb_ownership_checker`` states the rest of exclusive ownership on the
-whole write tracker: a granted write is busy, a write-back leaves only after
-a commit and once per commit, a tracker is freed only after its retire and
-its write-back, and it retires once per allocation. It runs in every test
-that builds the write tracker but is not proved, because a bounded proof of
-the whole write tracker did not get past step 7 within 400 s.
+``iocb_ownership_checker`` is bound in every test that builds the write
+tracker, and ``iocb_ownership_sva`` states the same rules as implications
+beside it, so every top-level test and every write tracker unit test runs
+both. ``iocb_read_life_sva`` states the life of a read tracker in the same
+way for every test that builds the read tracker: it is allocated only when
+unused, released once per allocation, freed only after its release, and it
+is in exactly one of the free list, the free list head and use. The read
+tracker rules are checked in simulation only.
+
+The B and R proofs cover part of the rule that every line of a burst gets
+exactly one B contribution or one set of R beats. The ownership proof
+shows that a write tracker is allocated only when unused, retires at most
+once per allocation and is freed only after its retire, and that exactly
+one B contribution (``wt_bdone_valid``) follows each retire. The B proof
+assumes that each line reports its done once and shows that B then follows
+every line of its burst, once. That each line of a burst gets its own
+tracker, and that an allocated tracker retires at all, are not proved. For
+reads, the R beat proof shows that a started burst sends exactly its
+AxLEN + 1 beats with RLAST on the last, assuming that a burst index is
+started again only after its last beat. The read tracker's allocation,
+release and free are not proved, and neither is the read ordering point.
 
 Gate-level checks
 -----------------
@@ -1544,10 +1659,14 @@ Not covered yet
   replaced it. The line of M27 went when INT_STATUS began to follow the write
   tracker counts, and M33 replaced it. The line of M11 went when snoops could
   park together on one write, and M34 replaced it.
-* The formal proofs do not cover the read ordering point, or that every
-  allocated tracker retires exactly once and every burst gets its B. We
-  did not attempt these proofs in this round. The write-back rules of
-  exclusive ownership are only simulated.
+* The formal proofs do not cover the read ordering point or the life of a
+  read tracker, which is only simulated. The owner proof shows that a write
+  tracker retires at most once and only after its allocation, not that
+  every allocated tracker retires, and it does not show that every line of
+  a burst gets its own tracker.
+* The owner proof runs at 10-bit addresses and with the line data, byte
+  enables and home table held at zero. Its home model counts a release as
+  reaching the home when it is decided.
 * The ordering table proof is bounded (depth 11).
 * The port proof assumes that a held write commits within 12 cycles of its
   hold. The commit selection proof shows this only for cycles in which the

@@ -176,7 +176,8 @@ handshake of the test.
 | RTL branch points hit | at least 90% | 99.2% (776 of 782) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 7 of 7 pass, every planted fault caught | `make formal` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass, all 21 planted faults caught | `make formal` |
+| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 210 s, faults F16 to F21 caught | `make formal-proof-owner` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
 credit conservation with the 24-cycle snoop answer bound and the oldest-first
@@ -184,9 +185,16 @@ answer of parked snoops, one hold per write, commit selection (a write
 commits only while granted, is never released while it may commit, and
 commits within a stated bound), the B order and count of the B table, and
 the R beats of a burst (each beat of a started burst with its ID, RLAST on
-exactly beat AxLEN + 1) are proved without a bound by k-induction. Commit
-order in the ordering table is proved to depth 11, which covers one
-ownership round trip with the home answering at its earliest.
+exactly beat AxLEN + 1) are proved without a bound by k-induction. So are
+exclusive ownership on the whole write tracker with the snoop engine (no two
+trackers hold one line, a tracker holds its line only from a grant until its
+write-back or release, and a write-back, reserved write-back or release goes
+only with a held line) and the life of a write tracker (allocated only when
+unused, retired at most once, freed only after its retire, one B
+contribution per retire), against a home model that follows the home
+obligations. Commit order in the ordering table is proved to depth 11,
+which covers one ownership round trip with the home answering at its
+earliest.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
@@ -304,9 +312,11 @@ reading, or a point that is not met. No test of `make test` fails and
   and declarations are left out, so they are not split further.
 - Formal reach. The ordering table proof is bounded at depth 11, because the
   invariants on its list links, stamps and ageing that induction needs are
-  not written. The read ordering point, the retire of every allocated
-  tracker exactly once and the write-back half of exclusive ownership are
-  checked in simulation only. The port proof assumes that a held write
+  not written. The read ordering point and the life of a read tracker are
+  checked in simulation only. The ownership proof shows that a write
+  tracker retires at most once and is freed only after its retire, not
+  that it retires at all, and it does not prove that each line of a burst
+  has its own tracker. The port proof assumes that a held write
   commits within 12 cycles, which the commit proof shows only while the
   reserved write-back path is free. The slot-order wait that the old snoop
   engine allowed (a parked snoop answered after 24 cycles) was found by a
