@@ -168,6 +168,71 @@ Tests
        a broken form and an unmapped atomic. The test checks B and R itself
        and runs without the scoreboard, so only the reference model's checks
        on the fabric messages cover it.
+   * - retire meeting a new line
+     - top_sweep_retire_small, _mid
+     - write A of ID 1 is granted so that it commits from eight cycles
+       before to eight after the acceptance of the next write of ID 1, of a
+       read of ID 1 to A's line, or of a write of ID 2 to A's line. The
+       younger write must commit after A, the read must be sent no earlier
+       than A's write-back and return A's bytes, and the write of ID 2 must
+       ask for ownership no earlier than A's write-back. Every offset must
+       be reached.
+   * - read and write of one line
+     - top_sweep_read_write_small, _mid
+     - a write and a read of one line accepted in one cycle and up to three
+       cycles apart either way, same or other ID, relaxed or not, with and
+       without ID-based ordering (the read on another tag). Only the
+       write's grant is held. A read behind a write of its ID must be sent
+       no earlier than the write-back and return its bytes, and a read ahead
+       of the write must complete while the write still waits.
+   * - barrier at a stalled table
+     - top_sweep_barrier_stall_small, _mid
+     - two-line writes take every write tracker with their grants held, then
+       a barrier, a device write, a device read, a write of ID 1, a second
+       device write and a coherent read. The grants are let go from three
+       cycles before to eight after the barrier's acceptance, together or
+       three cycles apart. The barrier's B, the later ownership request and
+       the device writes must come no earlier than the last older
+       write-back, the device accesses must go one at a time in order, and
+       the coherent read must not wait for the barrier.
+   * - read frontier and write links
+     - top_sweep_frontier_small, _mid
+     - on one ID, a two-line write at cycle 0 and a one-line write at
+       cycle 1, with two reads at cycles d and d + 1 for d from -3 to 3. One
+       read goes to a line of the writes, and the other completes locally
+       (FIXED, a three-beat WRAP or unmapped). Reads accepted before the
+       first write must complete while its grant is held, a read behind a
+       write of its line must be sent no earlier than its write-back, and
+       R order, data and ordering points come from the scoreboard.
+   * - atomic beside a read burst
+     - top_sweep_atomic_reads_small, _mid
+     - held two-line reads take all but two read trackers, then a four-line
+       read of ID 1 and an atomic of ID 1 or 2, to a line of the burst or
+       another line, are accepted up to four cycles apart either way. The
+       held reads are let go one or ten cycles later. The read burst and the
+       atomic must both complete within 400 cycles of the release, with the
+       old value and R order checked by the scoreboard.
+   * - reset during the sweeps
+     - top_sweep_reset_small, _mid
+     - cases of the retire sweep and of an atomic beside a read are cut by
+       a reset from four cycles before to four after their meeting. An AW,
+       an AR and an APB read of ID come in the first cycle after each reset
+       and must be taken in that cycle, the home must hold a committed
+       prefix of every line, and a clean case must pass after each reset.
+   * - error log fields
+     - top_error_fields_small, _mid
+     - every error source in turn (unmapped and refused bursts on AW and AR,
+       grant error on the second line of a burst, AW poison, poisoned
+       GRANT_DATA, device COMPLETION error, read data error on the third line
+       of a burst, read poison, CLEAN error, atomic result error, write and
+       read timeouts, an undefined snoop opcode and a GRANT to a read
+       tracker). ERR_INFO, ERR_ADDR and ERR_TAG must hold the type, ID,
+       address and tag of the failing request, and every count and
+       INT_STATUS bit must match the model. Then pairs: two read data errors
+       or two grant errors one to four cycles apart must log the first, a
+       grant error and a read data error up to two cycles apart must log one
+       of them whole, and AW and AR local errors up to two cycles apart must
+       log the earlier one, the AW in a shared cycle.
 
 Far atomics
 -----------

@@ -89,6 +89,13 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "meet_retry_grant": begin iocb_test_meet_retry_grant test = new(env); return test; end
     "meet_read_commit": begin iocb_test_meet_read_commit test = new(env); return test; end
     "meet_device_retire": begin iocb_test_meet_device_retire test = new(env); return test; end
+    "sweep_retire": begin iocb_test_sweep_retire test = new(env); return test; end
+    "sweep_read_write": begin iocb_test_sweep_read_write test = new(env); return test; end
+    "sweep_barrier_stall": begin iocb_test_sweep_barrier_stall test = new(env); return test; end
+    "sweep_frontier": begin iocb_test_sweep_frontier test = new(env); return test; end
+    "sweep_atomic_reads": begin iocb_test_sweep_atomic_reads test = new(env); return test; end
+    "sweep_reset": begin iocb_test_sweep_reset test = new(env); return test; end
+    "error_fields": begin iocb_test_error_fields test = new(env); return test; end
     default: return null;
   endcase
 endfunction

@@ -123,6 +123,7 @@ class home_model;
   bit          credit_grant_held[bit [41:0]];   // the CREDIT_GRANT for a retry of the line waits
   int          held_credit_grants[bit [41:0]];  // home * 2 + class of a held CREDIT_GRANT
   int          answer_at[bit [41:0]];           // answers of the line wait until this cycle
+  int          grant_at[bit [41:0]];            // ownership answers of the line wait until this cycle
   bit [41:0]   snoops_due[int][$];              // SNP_INVALIDATE of each line, by cycle
   int          resend_latency = -1;             // answer delay of a resend, -1 for the normal latency
   int          retry_next_lane[2];              // first requests of each lane still to be retried
@@ -1608,6 +1609,7 @@ class home_model;
     if (fill_hold_lane == int'(request.write_lane) && !request.is_data) return 1;
     if (answer_at.exists(request.line) && (now < answer_at[request.line] || lines[request.line].snoop_queued))
       return 1;
+    if (request.write_lane && grant_at.exists(request.line) && now < grant_at[request.line]) return 1;
     return request.write_lane ? grant_held.exists(request.line) : read_held.exists(request.line);
   endfunction
 
@@ -1621,6 +1623,13 @@ class home_model;
   function void release_timed_answers();
     foreach (answer_at[line])
       if (now >= answer_at[line] && lines.exists(line) && lines[line].waiting.size() > 0) mark(lines[line]);
+    foreach (grant_at[line])
+      if (now >= grant_at[line] && lines.exists(line) && lines[line].waiting.size() > 0) mark(lines[line]);
+  endfunction
+
+  // Only the ownership requests of the line wait, so reads of it go on.
+  function void grant_line_at(bit [41:0] line, int cycle);
+    grant_at[line] = cycle;
   endfunction
 
   // A due snoop waits while H3 forbids it, that is while the bridge owns the
