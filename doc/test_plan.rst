@@ -233,6 +233,31 @@ Tests
        grant error and a read data error up to two cycles apart must log one
        of them whole, and AW and AR local errors up to two cycles apart must
        log the earlier one, the AW in a shared cycle.
+   * - stream lists with mixed ID-based ordering
+     - top_order_ido_lists_small, _mid
+     - four ordered writes of ID 0 to four lines, W1 tag 1 with ID-based
+       ordering, W2 tag 2 without, W3 tag 3 with and W4 tag 3 without. The
+       home grants W3 and W4 after about 90 cycles and W1 and W2 after about
+       150. W4 must commit after W1, W2 and W3, W2 after W1, and a CPU
+       reading W1 to W3 once W4 is written back must see their data. W3 may
+       pass W1 and W2. Four rounds, full and partial lines.
+   * - barrier first and after idle
+     - top_barrier_first_idle_small, _mid
+     - a barrier as the first write after reset (twice) and after 2,000
+       idle cycles (twice), each followed by writes and a read. Every
+       barrier must get its B and the writes behind it must drain.
+   * - barrier and read of one line
+     - top_barrier_read_line_small, _mid
+     - a barrier of ID 2 and a read of ID 3 to one line accepted in one
+       cycle, with no write for 300 cycles and in every other round an older
+       write of the line waiting 40 cycles for its grant. The read must
+       complete within 300 cycles, and a later write of the line must drain.
+   * - write then read of another ID
+     - top_write_read_other_id_small, _mid
+     - a write of ID 0 and a read of ID 1 to one line, the read accepted
+       zero to four cycles after the write, whose grant is held ten cycles.
+       The data is free by the specification, so the scoreboard accepts any
+       allowed version, and the read must complete. Full and partial writes.
 
 Far atomics
 -----------

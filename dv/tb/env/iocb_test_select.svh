@@ -96,6 +96,10 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "sweep_atomic_reads": begin iocb_test_sweep_atomic_reads test = new(env); return test; end
     "sweep_reset": begin iocb_test_sweep_reset test = new(env); return test; end
     "error_fields": begin iocb_test_error_fields test = new(env); return test; end
+    "order_ido_lists": begin iocb_test_order_ido_lists test = new(env); return test; end
+    "barrier_first_idle": begin iocb_test_barrier_first_idle test = new(env); return test; end
+    "barrier_read_line": begin iocb_test_barrier_read_line test = new(env); return test; end
+    "write_read_other_id": begin iocb_test_write_read_other_id test = new(env); return test; end
     default: return null;
   endcase
 endfunction

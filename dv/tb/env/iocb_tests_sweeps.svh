@@ -1112,9 +1112,9 @@ class iocb_test_error_fields extends iocb_sweep_test;
         bit [47:0]     addrs[2];
         bit [15:0]     tags[2] = '{16'hA000 + 16'(offset), 16'hB000 + 16'(offset)};
         port_event     answers[2];
-        string         what = $sformatf("two %s errors %0d cycles apart%s", grants ? "grant" : "read data",
-                                        offset, swap ? ", second first" : "");
+        string         what = $sformatf("two %s errors %0d cycles apart", grants ? "grant" : "read data", offset);
 
+        if (swap) what = {what, ", second first"};
         clear_log();
         for (int n = 0; n < 2; n++) begin
           lines[n] = fresh(1);
@@ -1226,5 +1226,232 @@ class iocb_test_error_fields extends iocb_sweep_test;
       end
     end
     check_sweep("error_fields, AW and AR local errors", 0, -2, 2);
+  endtask
+endclass
+
+// STREAM LISTS WITH MIXED ID-BASED ORDERING
+// Four ordered writes of ID 0 to four lines: W1 tag 1 with ID-based
+// ordering, W2 tag 2 without, W3 tag 3 with, W4 tag 3 without. The home
+// grants W3 and W4 after about 90 cycles and W1 and W2 after about 150.
+// W4 waits on the ID list, so it must commit after W1, W2 and W3, and a CPU
+// that sees W4 must see the other three. W3 waits only on its tag and may
+// pass W1 and W2.
+class iocb_test_order_ido_lists extends iocb_sweep_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    for (int round = 0; round < 4; round++) ido_case(round);
+  endtask
+
+  task ido_case(int round);
+    int            start = now();
+    bit [41:0]     lines[4];
+    bit [15:0]     tags[4] = '{16'h0001, 16'h0002, 16'h0003, 16'h0003};
+    bit            ido[4] = '{1, 0, 1, 0};
+    int            grants[4] = '{150, 150, 90, 90};
+    string         where = $sformatf("ido_lists, round %0d", round);
+    iocb_axi_burst writes[4];
+    port_event     backs[4];
+
+    for (int n = 0; n < 4; n++) begin
+      lines[n] = fresh(1);
+      env.home.answer_line_at(lines[n], start + grants[n] + int'($urandom_range(4, 0)));
+      writes[n] = line_burst(1, 0, lines[n], 1);
+      if (round % 2 == 1) writes[n].fill(70);
+      writes[n].tag = tags[n];
+      writes[n].ido = ido[n];
+      env.send(writes[n]);
+    end
+    wait_write_back(lines[3], start);
+
+    // OBSERVER
+    for (int n = 0; n < 3; n++) begin
+      bit [511:0] seen;
+      bit [511:0] expected;
+      bit         poison;
+      env.cpu[0].read_line(lines[n], seen);
+      env.model.version(lines[n], env.model.versions(lines[n]), expected, poison);
+      if (seen != expected)
+        env.fail($sformatf("%s: a CPU saw W4 but not W%0d on line %h", where, n + 1, lines[n]));
+    end
+    wait_quiet_bounded($sformatf("the end of %s", where));
+
+    for (int n = 0; n < 4; n++) begin
+      backs[n] = first(PORT_WRITE_BACK, lines[n], start);
+      if (backs[n] == null) begin
+        env.fail($sformatf("%s: W%0d was never written back", where, n + 1));
+        return;
+      end
+    end
+    $display("order_ido_lists: round %0d, write-backs of W1 to W4 in cycles %0d %0d %0d %0d", round,
+             backs[0].cycle - start, backs[1].cycle - start, backs[2].cycle - start, backs[3].cycle - start);
+    for (int n = 0; n < 3; n++)
+      if (backs[3].cycle <= backs[n].cycle)
+        env.fail($sformatf("%s: W4 committed in cycle %0d, W%0d in cycle %0d", where, backs[3].cycle, n + 1,
+                           backs[n].cycle));
+    if (backs[1].cycle <= backs[0].cycle)
+      env.fail($sformatf("%s: W2 committed in cycle %0d, W1 in cycle %0d", where, backs[1].cycle, backs[0].cycle));
+  endtask
+endclass
+
+// BARRIER FIRST AND AFTER IDLE
+// A barrier is the first write after reset, and again after a further
+// reset. Then a barrier comes after 2,000 idle cycles since the last write
+// retired. Each barrier must complete and the writes behind it must flow.
+class iocb_test_barrier_first_idle extends iocb_sweep_test;
+  localparam int BARRIER_BOUND = 200;
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    barrier_case("first write after reset");
+    env.wait_link();
+    start_monitor();
+    env.reset_bridge(8);
+    barrier_case("first write after a second reset");
+    env.wait_cycles(2000);
+    barrier_case("after 2,000 idle cycles");
+    env.wait_cycles(2000);
+    barrier_case("again after 2,000 idle cycles");
+  endtask
+
+  task barrier_case(string where);
+    bit [41:0]     line = fresh(3);
+    iocb_axi_burst barrier = make_burst(1, 2, {line, 6'h0}, 0, full_size());
+    int            waited = 0;
+
+    barrier.opcode = IOCB_AXOP_BARRIER;
+    env.send(barrier);
+    env.send(line_burst(1, 1, line + 1, 1));
+    env.send(line_burst(1, 3, line + 2, 1));
+    env.send(line_burst(0, 4, line + 1, 1));
+    while (!barrier.done && waited < BARRIER_BOUND + 1000) begin
+      waited++;
+      @(posedge env.axi_vif.clk);
+    end
+    if (!barrier.done) env.fail($sformatf("barrier, %s: no B", where));
+    wait_quiet_bounded($sformatf("the writes behind the barrier, %s", where));
+    $display("barrier_first_idle: barrier, %s, answered after %0d cycles", where, waited);
+  endtask
+endclass
+
+// BARRIER AND READ OF ONE LINE
+// A barrier of ID 2 and a read of ID 3 to the same line are accepted in one
+// cycle, and no write follows for 300 cycles. The read must complete on its
+// own. Then a write of the line comes. One round has an older write of the
+// line still waiting for its grant when the two arrive.
+class iocb_test_barrier_read_line extends iocb_sweep_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    for (int round = 0; round < 6; round++) read_case(round);
+  endtask
+
+  task read_case(int round);
+    int            start = now();
+    int            base;
+    bit            older_write = round % 2;
+    bit            done;
+    bit [41:0]     line = fresh(1);
+    string         where = $sformatf("barrier_read_line, round %0d", round);
+    iocb_axi_burst barrier = make_burst(1, 2, {line, 6'h0}, 0, full_size());
+    iocb_axi_burst read = line_burst(0, 3, line, 1);
+    port_event     barrier_accept;
+    port_event     read_accept;
+
+    barrier.opcode = IOCB_AXOP_BARRIER;
+    if (older_write) begin
+      env.home.grant_line_at(line, now() + 40);
+      env.send(line_burst(1, 5, line, 1));
+      wait_port(PORT_WRITE_REQUEST, line, start, "the ownership request of the older write");
+    end
+    base = now() + 4;
+    send_pair(barrier, base, read, base);
+    wait_accepted(barrier, start);
+    wait_accepted(read, start);
+    barrier_accept = accepted(barrier, start);
+    read_accept = accepted(read, start);
+    note_lag(barrier, base, barrier_accept);
+    note_lag(read, base, read_accept);
+    if (barrier_accept.cycle != read_accept.cycle)
+      $display("barrier_read_line: round %0d, barrier and read accepted %0d cycles apart", round,
+               read_accept.cycle - barrier_accept.cycle);
+    wait_id_count(PORT_R_LAST, 3, start, 1, 300, done);
+    if (!done) env.fail($sformatf("%s: the read did not complete within 300 cycles with no later write", where));
+    env.wait_cycles(20);
+    env.send(line_burst(1, 4, line, 1));
+    wait_quiet_bounded($sformatf("the end of %s", where));
+  endtask
+endclass
+
+// WRITE THEN READ OF ANOTHER ID
+// A write of ID 0 and a read of ID 1 to one line, the read accepted zero to
+// four cycles after the write, with the write's grant held ten cycles. Which
+// data the read returns is free, since it depends on which line was
+// allocated first, so the scoreboard checks it against the allowed
+// versions and the read must complete.
+class iocb_test_write_read_other_id extends iocb_sweep_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int offset = 0; offset <= 4; offset++) begin
+        for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+          int actual;
+          other_id_case(offset, pass == 1, actual);
+          if (actual == offset) break;
+        end
+      end
+    end
+    check_sweep("write_read_other_id", 0, 0, 4);
+  endtask
+
+  task other_id_case(int offset, bit partial, output int actual);
+    int            start = now();
+    int            base;
+    bit            done;
+    bit [41:0]     line = fresh(1);
+    string         where = $sformatf("write_read_other_id, aimed at %0d", offset);
+    iocb_axi_burst write = line_burst(1, 0, line, 1);
+    iocb_axi_burst read = line_burst(0, 1, line, 1);
+    port_event     write_accept;
+    port_event     read_accept;
+
+    if (partial) write.fill(60);
+    env.home.grant_line_at(line, NEVER);
+    base = now() + 8;
+    send_pair(write, base, read, base + offset);
+    wait_accepted(write, start);
+    wait_accepted(read, start);
+    write_accept = accepted(write, start);
+    read_accept = accepted(read, start);
+    note_lag(write, base, write_accept);
+    note_lag(read, base + offset, read_accept);
+    actual = read_accept.cycle - write_accept.cycle;
+    env.home.grant_line_at(line, now() + 10);
+    wait_id_count(PORT_R_LAST, 1, start, 1, COMPLETION_BOUND, done);
+    if (!done) env.fail($sformatf("%s: the read did not complete", where));
+    wait_quiet_bounded($sformatf("the end of %s", where));
+    reached[actual]++;
+    check_one_write_back(line, start, where);
+    $display("write_read_other_id: aimed at %0d, AR at AW %0d", offset, actual);
   endtask
 endclass
