@@ -169,7 +169,7 @@ Tests
        and runs without the scoreboard, so only the reference model's checks
        on the fabric messages cover it.
    * - retire meeting a new line
-     - top_sweep_retire_small, _mid
+     - top_sweep_retire_small, _mid, _full
      - write A of ID 1 is granted so that it commits from eight cycles
        before to eight after the acceptance of the next write of ID 1, of a
        read of ID 1 to A's line, or of a write of ID 2 to A's line. The
@@ -178,7 +178,7 @@ Tests
        ask for ownership no earlier than A's write-back. Every offset must
        be reached.
    * - read and write of one line
-     - top_sweep_read_write_small, _mid
+     - top_sweep_read_write_small, _mid, _full
      - a write and a read of one line accepted in one cycle and up to three
        cycles apart either way, same or other ID, relaxed or not, with and
        without ID-based ordering (the read on another tag). Only the
@@ -196,14 +196,18 @@ Tests
        write-back, the device accesses must go one at a time in order, and
        the coherent read must not wait for the barrier.
    * - read frontier and write links
-     - top_sweep_frontier_small, _mid
+     - top_sweep_frontier_small, _mid, _full
      - on one ID, a two-line write at cycle 0 and a one-line write at
        cycle 1, with two reads at cycles d and d + 1 for d from -3 to 3. One
        read goes to a line of the writes, and the other completes locally
        (FIXED, a three-beat WRAP or unmapped). Reads accepted before the
        first write must complete while its grant is held, a read behind a
        write of its line must be sent no earlier than its write-back, and
-       R order, data and ordering points come from the scoreboard.
+       R order, data and ordering points come from the scoreboard. The full
+       build fails (see the known issues). There the home granted the
+       younger write of the read's line before it answered the read, then
+       held the read as H4 requires, and the write-back waited for the held
+       first write, which was accepted after the read.
    * - atomic beside a read burst
      - top_sweep_atomic_reads_small, _mid
      - held two-line reads take all but two read trackers, then a four-line

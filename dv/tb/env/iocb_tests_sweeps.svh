@@ -29,7 +29,7 @@ class iocb_sweep_test extends iocb_meeting_test;
     env.cfg.mem_latency_max = 12;
     env.cfg.atomic_latency_min = 4;
     env.cfg.atomic_latency_max = 10;
-    env.watchdog_cycles = 400000;
+    if (!$test$plusargs("WATCHDOG")) env.watchdog_cycles = 400000;
     wait_limit = 3000;
   endfunction
 
@@ -520,7 +520,7 @@ class iocb_test_sweep_frontier extends iocb_sweep_test;
           if (actual == offset) break;
         end
       end
-      check_sweep($sformatf("frontier, local error read %s", local_first ? "first" : "second"), local_first, -3, 3);
+      check_sweep($sformatf("frontier, local error read %s", local_first ? "first" : "last"), local_first, -3, 3);
     end
   endtask
 
@@ -547,7 +547,7 @@ class iocb_test_sweep_frontier extends iocb_sweep_test;
     int            early_reads = 0;
     bit [41:0]     first_line = fresh(2);
     bit [41:0]     second_line = fresh(1);
-    string         where = $sformatf("frontier, local error read %s, aimed at %0d", local_first ? "first" : "second",
+    string         where = $sformatf("frontier, local error read %s, aimed at %0d", local_first ? "first" : "last",
                                      offset);
     iocb_axi_burst first_write = line_burst(1, ID, first_line, 2);
     iocb_axi_burst second_write = line_burst(1, ID, second_line, 1);
@@ -608,7 +608,7 @@ class iocb_test_sweep_frontier extends iocb_sweep_test;
 
     reached[int'(local_first) * 1000 + actual]++;
     $display("sweep_frontier: local error read %s, aimed at %0d, R1 at W1 %0d, %0d reads ahead of W1",
-             local_first ? "first" : "second", offset, actual, early_reads);
+             local_first ? "first" : "last", offset, actual, early_reads);
     check_one_write_back(first_line, start, where);
     check_one_write_back(first_line + 1, start, where);
     check_one_write_back(second_line, start, where);
@@ -1112,7 +1112,8 @@ class iocb_test_error_fields extends iocb_sweep_test;
         bit [47:0]     addrs[2];
         bit [15:0]     tags[2] = '{16'hA000 + 16'(offset), 16'hB000 + 16'(offset)};
         port_event     answers[2];
-        string         what = $sformatf("two %s errors %0d cycles apart", grants ? "grant" : "read data", offset);
+        string         what = $sformatf("two %s errors %0d cycles apart", grants ? string'("grant") : string'("read data"),
+                                        offset);
 
         if (swap) what = {what, ", second first"};
         clear_log();
