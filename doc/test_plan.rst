@@ -193,8 +193,9 @@ Tests
        cycles before to eight after the barrier's acceptance, together or
        three cycles apart. The barrier's B, the later ownership request and
        the device writes must come no earlier than the last older
-       write-back, the device accesses must go one at a time in order, and
-       the coherent read must not wait for the barrier.
+       write-back, and the device accesses must go one at a time in order.
+       When the grants are let go six or more cycles after the barrier, the
+       coherent read must be sent before the last older write-back.
    * - read frontier and write links
      - top_sweep_frontier_small, _mid, _full
      - on one ID, a two-line write at cycle 0 and a one-line write at
