@@ -263,6 +263,14 @@ Tests
        zero to four cycles after the write, whose grant is held ten cycles.
        The data is free by the specification, so the scoreboard accepts any
        allowed version, and the read must complete. Full and partial writes.
+   * - read ahead of a granted younger write
+     - top_read_younger_grant_small, _mid
+     - a read of ID 3 to line X, then writes of ID 3 to line Y (grant held)
+       and to line X, zero to four cycles later. The home grants in two
+       cycles and answers reads in sixty, so X is granted while the read is
+       outstanding and the home holds the read (H4). The read must complete
+       while the grant of Y is held, because both writes were accepted after
+       it. Both builds fail (see the known issues).
 
 Far atomics
 -----------

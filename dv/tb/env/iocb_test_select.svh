@@ -100,6 +100,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "barrier_first_idle": begin iocb_test_barrier_first_idle test = new(env); return test; end
     "barrier_read_line": begin iocb_test_barrier_read_line test = new(env); return test; end
     "write_read_other_id": begin iocb_test_write_read_other_id test = new(env); return test; end
+    "read_younger_grant": begin iocb_test_read_younger_grant test = new(env); return test; end
     default: return null;
   endcase
 endfunction

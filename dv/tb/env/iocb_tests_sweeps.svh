@@ -1456,3 +1456,52 @@ class iocb_test_write_read_other_id extends iocb_sweep_test;
     $display("write_read_other_id: aimed at %0d, AR at AW %0d", offset, actual);
   endtask
 endclass
+
+// READ AHEAD OF A GRANTED YOUNGER WRITE
+// A read of ID 3 to line X, then a write of ID 3 to line Y whose grant is
+// held and a write of ID 3 to line X. The home answers ownership in two
+// cycles and reads in sixty, so the write of X is granted while the read
+// of X is outstanding, and the home then holds the read (H4). Both writes
+// were accepted after the read, so the read must complete while the grant
+// of Y is held.
+class iocb_test_read_younger_grant extends iocb_sweep_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.cfg.own_latency_min = 2;
+    env.cfg.own_latency_max = 2;
+    env.cfg.mem_latency_min = 60;
+    env.cfg.mem_latency_max = 60;
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    for (int gap = 0; gap <= 4; gap++) younger_case(gap);
+  endtask
+
+  task younger_case(int gap);
+    int            start = now();
+    bit            done;
+    bit [41:0]     read_line = fresh(1);
+    bit [41:0]     held_line = fresh(1);
+    string         where = $sformatf("read_younger_grant, writes %0d cycles after the read", gap);
+    iocb_axi_burst read = line_burst(0, 3, read_line, 1);
+
+    env.home.grant_line_at(held_line, NEVER);
+    env.send(read);
+    wait_accepted(read, start);
+    env.wait_cycles(gap);
+    env.send(line_burst(1, 3, held_line, 1));
+    env.send(line_burst(1, 3, read_line, 1));
+    wait_id_count(PORT_R_LAST, 3, start, 1, COMPLETION_BOUND, done);
+    if (!done)
+      env.fail($sformatf("%s: the read waited for the held write accepted after it", where));
+    env.home.grant_line_at(held_line, now() + 1);
+    wait_quiet_bounded($sformatf("the end of %s", where));
+  endtask
+endclass
