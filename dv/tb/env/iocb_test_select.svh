@@ -89,6 +89,18 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "meet_retry_grant": begin iocb_test_meet_retry_grant test = new(env); return test; end
     "meet_read_commit": begin iocb_test_meet_read_commit test = new(env); return test; end
     "meet_device_retire": begin iocb_test_meet_device_retire test = new(env); return test; end
+    "sweep_retire": begin iocb_test_sweep_retire test = new(env); return test; end
+    "sweep_read_write": begin iocb_test_sweep_read_write test = new(env); return test; end
+    "sweep_barrier_stall": begin iocb_test_sweep_barrier_stall test = new(env); return test; end
+    "sweep_frontier": begin iocb_test_sweep_frontier test = new(env); return test; end
+    "sweep_atomic_reads": begin iocb_test_sweep_atomic_reads test = new(env); return test; end
+    "sweep_reset": begin iocb_test_sweep_reset test = new(env); return test; end
+    "error_fields": begin iocb_test_error_fields test = new(env); return test; end
+    "order_ido_lists": begin iocb_test_order_ido_lists test = new(env); return test; end
+    "barrier_first_idle": begin iocb_test_barrier_first_idle test = new(env); return test; end
+    "barrier_read_line": begin iocb_test_barrier_read_line test = new(env); return test; end
+    "write_read_other_id": begin iocb_test_write_read_other_id test = new(env); return test; end
+    "read_younger_grant": begin iocb_test_read_younger_grant test = new(env); return test; end
     default: return null;
   endcase
 endfunction
