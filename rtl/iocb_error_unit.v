@@ -2,8 +2,7 @@
 module iocb_error_unit #(
     parameter ADDR_WIDTH = 48,
     parameter ID_WIDTH = 8,
-    parameter WRITE_TRACKERS = 128,
-    parameter READ_TRACKERS = 256
+    parameter WRITE_TRACKERS = 128
 ) (
     clk,
     rst_n,
@@ -14,21 +13,19 @@ module iocb_error_unit #(
     fe_err_tag,
     wt_err_valid,
     wt_err_type,
-    wt_err_index,
+    wt_err_line,
+    wt_err_id,
+    wt_err_tag,
     wt_err_counts,
     rt_err_valid,
     rt_err_type,
-    rt_err_index,
+    rt_err_line,
+    rt_err_id,
+    rt_err_tag,
     fp_err_valid,
     fp_err_type,
     fp_err_line,
     fp_err_count,
-    wt_line_flat,
-    rt_line_flat,
-    wt_id_flat,
-    wt_tag_flat,
-    rt_id_flat,
-    rt_tag_flat,
     cfg_timeout,
     int_mask,
     int_clear,
@@ -47,8 +44,6 @@ module iocb_error_unit #(
   `include "iocb_defs.vh"
 
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
-  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
-  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
   localparam INCREMENT_WIDTH = WT_COUNT_WIDTH + 2;  // room for one error from each other source
   localparam PRESCALE_WIDTH = 8;
@@ -64,21 +59,19 @@ module iocb_error_unit #(
   input wire [IOCB_TAG_WIDTH-1:0] fe_err_tag;
   input wire wt_err_valid;
   input wire [IOCB_ERR_TYPE_WIDTH-1:0] wt_err_type;
-  input wire [WT_INDEX_WIDTH-1:0] wt_err_index;
+  input wire [LINE_ADDR_WIDTH-1:0] wt_err_line;
+  input wire [ID_WIDTH-1:0] wt_err_id;
+  input wire [IOCB_TAG_WIDTH-1:0] wt_err_tag;
   input wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] wt_err_counts;
   input wire rt_err_valid;
   input wire [IOCB_ERR_TYPE_WIDTH-1:0] rt_err_type;
-  input wire [RT_INDEX_WIDTH-1:0] rt_err_index;
+  input wire [LINE_ADDR_WIDTH-1:0] rt_err_line;
+  input wire [ID_WIDTH-1:0] rt_err_id;
+  input wire [IOCB_TAG_WIDTH-1:0] rt_err_tag;
   input wire fp_err_valid;
   input wire [IOCB_ERR_TYPE_WIDTH-1:0] fp_err_type;
   input wire [LINE_ADDR_WIDTH-1:0] fp_err_line;
   input wire [IOCB_FP_ERROR_COUNT_WIDTH-1:0] fp_err_count;
-  input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
-  input wire [READ_TRACKERS*LINE_ADDR_WIDTH-1:0] rt_line_flat;
-  input wire [WRITE_TRACKERS*ID_WIDTH-1:0] wt_id_flat;
-  input wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
-  input wire [READ_TRACKERS*ID_WIDTH-1:0] rt_id_flat;
-  input wire [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] rt_tag_flat;
   input wire [IOCB_TIMEOUT_WIDTH-1:0] cfg_timeout;
   input wire [IOCB_ERR_TYPES-1:0] int_mask;
   input wire [IOCB_ERR_TYPES-1:0] int_clear;
@@ -93,28 +86,14 @@ module iocb_error_unit #(
   output wire [IOCB_ERR_TYPES*IOCB_ERR_COUNT_WIDTH-1:0] err_counts;
   output wire irq;
 
-  // SOURCE FIELDS
-  // Tracker events name a tracker, whose line, ID and tag are read from the
-  // flat vectors in the event cycle, before the tracker can be reused.
-  wire [LINE_ADDR_WIDTH-1:0] wt_line;
-  wire [LINE_ADDR_WIDTH-1:0] rt_line;
+  // SOURCE ADDRESSES
   wire [ADDR_WIDTH-1:0] wt_addr;
   wire [ADDR_WIDTH-1:0] rt_addr;
   wire [ADDR_WIDTH-1:0] fp_addr;
-  wire [ID_WIDTH-1:0] wt_id;
-  wire [ID_WIDTH-1:0] rt_id;
-  wire [IOCB_TAG_WIDTH-1:0] wt_tag;
-  wire [IOCB_TAG_WIDTH-1:0] rt_tag;
 
-  assign wt_line = wt_line_flat[wt_err_index*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
-  assign rt_line = rt_line_flat[rt_err_index*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
-  assign wt_addr = {wt_line, {IOCB_LINE_OFFSET{1'b0}}};
-  assign rt_addr = {rt_line, {IOCB_LINE_OFFSET{1'b0}}};
+  assign wt_addr = {wt_err_line, {IOCB_LINE_OFFSET{1'b0}}};
+  assign rt_addr = {rt_err_line, {IOCB_LINE_OFFSET{1'b0}}};
   assign fp_addr = {fp_err_line, {IOCB_LINE_OFFSET{1'b0}}};
-  assign wt_id   = wt_id_flat[wt_err_index*ID_WIDTH+:ID_WIDTH];
-  assign rt_id   = rt_id_flat[rt_err_index*ID_WIDTH+:ID_WIDTH];
-  assign wt_tag  = wt_tag_flat[wt_err_index*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH];
-  assign rt_tag  = rt_tag_flat[rt_err_index*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH];
 
   // FIRST EVENT OF THE CYCLE
   reg [IOCB_ERR_TYPE_WIDTH-1:0] first_type;
@@ -139,13 +118,13 @@ module iocb_error_unit #(
     end else if (wt_err_valid) begin
       first_type = wt_err_type;
       first_addr = wt_addr;
-      first_id   = wt_id;
-      first_tag  = wt_tag;
+      first_id   = wt_err_id;
+      first_tag  = wt_err_tag;
     end else if (rt_err_valid) begin
       first_type = rt_err_type;
       first_addr = rt_addr;
-      first_id   = rt_id;
-      first_tag  = rt_tag;
+      first_id   = rt_err_id;
+      first_tag  = rt_err_tag;
     end
   end
 

@@ -81,7 +81,11 @@ module iocb_order_table #(
     wt_id_flat,
     wt_tag_flat,
     rt_id_flat,
-    rt_tag_flat
+    rt_tag_flat,
+    wt_alloc_id,
+    wt_alloc_tag,
+    rt_alloc_id,
+    rt_alloc_tag
 );
 
   `include "iocb_defs.vh"
@@ -167,6 +171,10 @@ module iocb_order_table #(
   output wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
   output wire [READ_TRACKERS*ID_WIDTH-1:0] rt_id_flat;
   output wire [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] rt_tag_flat;
+  output wire [ID_WIDTH-1:0] wt_alloc_id;
+  output wire [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
+  output wire [ID_WIDTH-1:0] rt_alloc_id;
+  output wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
 
   localparam LISTS = 3;
   localparam LIST_ID = 0;
@@ -526,6 +534,12 @@ module iocb_order_table #(
   assign rt_alloc_mask = atomic_alloc ? {IOCB_LINE_BYTES{1'b0}} : read_link_mask_reg;
   assign rt_alloc_rbidx = atomic_alloc ? s_wline_rbidx : read_link_rbidx_reg;
   assign rt_alloc_wt_index = wt_free_index;
+
+  // ALLOCATION ID AND TAG
+  assign wt_alloc_id = s_wline_id;
+  assign wt_alloc_tag = s_wline_tag;
+  assign rt_alloc_id = atomic_alloc ? s_wline_id : read_link_id_reg;
+  assign rt_alloc_tag = atomic_alloc ? s_wline_tag : read_link_tag_reg;
 
   // BARRIER
   assign bar_alloc_valid = barrier_in_link && !barrier_waiting;

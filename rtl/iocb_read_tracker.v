@@ -1,6 +1,7 @@
 // Read trackers with the read data RAM, snapshot reads and replay.
 module iocb_read_tracker #(
     parameter ADDR_WIDTH = 48,
+    parameter ID_WIDTH = 8,
     parameter DATA_WIDTH = 512,
     parameter WRITE_TRACKERS = 128,
     parameter READ_TRACKERS = 256
@@ -72,7 +73,11 @@ module iocb_read_tracker #(
     s_rdat_error,
     err_valid,
     err_type,
-    err_index
+    err_line,
+    err_id,
+    err_tag,
+    rt_alloc_id,
+    rt_alloc_tag
 );
 
   `include "iocb_defs.vh"
@@ -153,7 +158,15 @@ module iocb_read_tracker #(
   input wire [IOCB_FAB_ERROR_WIDTH-1:0] s_rdat_error;
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
-  output wire [RT_INDEX_WIDTH-1:0] err_index;
+  output wire [LINE_ADDR_WIDTH-1:0] err_line;
+  output wire [ID_WIDTH-1:0] err_id;
+  output wire [IOCB_TAG_WIDTH-1:0] err_tag;
+  input wire [ID_WIDTH-1:0] rt_alloc_id;
+  input wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
+
+  // REPORT FIELDS
+  wire [READ_TRACKERS*ID_WIDTH-1:0] id_flat;
+  wire [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] tag_flat;
 
   localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
   localparam FOLD_WIDTH = FOLD_SLICES * IOCB_HOME_WIDTH;
@@ -311,7 +324,8 @@ module iocb_read_tracker #(
       assign alloc_hit = rt_alloc_valid & (free_head_index == TRACKER_INDEX);
 
       iocb_read_tracker_entry #(
-          .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH)
+          .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+          .ID_WIDTH(ID_WIDTH)
       ) u_entry (
           .clk(clk),
           .rst_n(rst_n),
@@ -364,7 +378,11 @@ module iocb_read_tracker #(
           .err_read(err_read[tracker]),
           .err_poison(err_poison[tracker]),
           .err_timeout(err_timeout[tracker]),
-          .atomic_done(atomic_done[tracker])
+          .atomic_done(atomic_done[tracker]),
+          .alloc_id(rt_alloc_id),
+          .alloc_tag(rt_alloc_tag),
+          .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
+          .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH])
       );
 
       assign atomic_mark[tracker] = atomic_sent_valid_reg &
@@ -528,20 +546,27 @@ module iocb_read_tracker #(
 
   // ERROR REPORTS AND ATOMIC RESULTS
   iocb_read_tracker_report #(
+      .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
-      .READ_TRACKERS (READ_TRACKERS)
+      .READ_TRACKERS(READ_TRACKERS)
   ) u_report (
       .clk(clk),
       .rst_n(rst_n),
       .err_read(err_read),
       .err_poison(err_poison),
       .err_timeout(err_timeout),
+      .line_flat(rt_line_flat),
+      .id_flat(id_flat),
+      .tag_flat(tag_flat),
       .report_read(report_read),
       .report_poison(report_poison),
       .report_timeout(report_timeout),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_index(err_index),
+      .err_line(err_line),
+      .err_id(err_id),
+      .err_tag(err_tag),
       .rt_alloc_valid(rt_alloc_valid),
       .rt_alloc_index(rt_alloc_index),
       .rt_alloc_wt_index(rt_alloc_wt_index),

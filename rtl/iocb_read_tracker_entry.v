@@ -1,6 +1,7 @@
 // State of one read tracker.
 module iocb_read_tracker_entry #(
-    parameter LINE_ADDR_WIDTH = 42
+    parameter LINE_ADDR_WIDTH = 42,
+    parameter ID_WIDTH = 8
 ) (
     clk,
     rst_n,
@@ -53,7 +54,11 @@ module iocb_read_tracker_entry #(
     err_read,
     err_poison,
     err_timeout,
-    atomic_done
+    atomic_done,
+    alloc_id,
+    alloc_tag,
+    id,
+    tag
 );
 
   `include "iocb_defs.vh"
@@ -126,6 +131,10 @@ module iocb_read_tracker_entry #(
   output wire err_poison;
   output wire err_timeout;
   output wire atomic_done;  // result or timeout for the write tracker
+  input wire [ID_WIDTH-1:0] alloc_id;
+  input wire [IOCB_TAG_WIDTH-1:0] alloc_tag;
+  output wire [ID_WIDTH-1:0] id;
+  output wire [IOCB_TAG_WIDTH-1:0] tag;
 
   function [IOCB_AXI_RESP_WIDTH-1:0] fabric_resp;
     input [IOCB_FAB_ERROR_WIDTH-1:0] error;
@@ -486,5 +495,19 @@ module iocb_read_tracker_entry #(
   assign err_poison = err_poison_reg;
   assign err_timeout = err_timeout_reg;
   assign atomic_done = done_reg;
+
+  // REPORT FIELDS
+  reg [ID_WIDTH-1:0] id_reg;
+  reg [IOCB_TAG_WIDTH-1:0] tag_reg;
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      id_reg  <= alloc_id;
+      tag_reg <= alloc_tag;
+    end
+  end
+
+  assign id  = id_reg;
+  assign tag = tag_reg;
 
 endmodule

@@ -399,10 +399,17 @@ module iocb_top #(
   wire [READ_TRACKERS-1:0] rt_may_issue;
   wire [READ_TRACKERS-1:0] rt_may_issue_stored;
   wire [READ_TRACKERS-1:0] rt_order_point;
+  // No unit reads these vectors. The bound cover points read the IDs.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [WRITE_TRACKERS*ID_WIDTH-1:0] wt_id_flat;
   wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
   wire [READ_TRACKERS*ID_WIDTH-1:0] rt_id_flat;
   wire [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] rt_tag_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ID_WIDTH-1:0] wt_alloc_id;
+  wire [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
+  wire [ID_WIDTH-1:0] rt_alloc_id;
+  wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
 
   // WRITE TRACKER STATE
   wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
@@ -550,11 +557,15 @@ module iocb_top #(
   wire [IOCB_TAG_WIDTH-1:0] fe_err_tag;
   wire wt_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] wt_err_type;
-  wire [WT_INDEX_WIDTH-1:0] wt_err_index;
+  wire [LINE_ADDR_WIDTH-1:0] wt_err_line;
+  wire [ID_WIDTH-1:0] wt_err_id;
+  wire [IOCB_TAG_WIDTH-1:0] wt_err_tag;
   wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] wt_err_counts;
   wire rt_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] rt_err_type;
-  wire [RT_INDEX_WIDTH-1:0] rt_err_index;
+  wire [LINE_ADDR_WIDTH-1:0] rt_err_line;
+  wire [ID_WIDTH-1:0] rt_err_id;
+  wire [IOCB_TAG_WIDTH-1:0] rt_err_tag;
   wire fp_err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] fp_err_type;
   wire [LINE_ADDR_WIDTH-1:0] fp_err_line;
@@ -802,11 +813,16 @@ module iocb_top #(
       .wt_id_flat(wt_id_flat),
       .wt_tag_flat(wt_tag_flat),
       .rt_id_flat(rt_id_flat),
-      .rt_tag_flat(rt_tag_flat)
+      .rt_tag_flat(rt_tag_flat),
+      .wt_alloc_id(wt_alloc_id),
+      .wt_alloc_tag(wt_alloc_tag),
+      .rt_alloc_id(rt_alloc_id),
+      .rt_alloc_tag(rt_alloc_tag)
   );
 
   iocb_write_tracker #(
       .ADDR_WIDTH(ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
       .B_BURSTS(B_BURSTS),
       .READ_TRACKERS(READ_TRACKERS)
@@ -824,6 +840,8 @@ module iocb_top #(
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
       .wt_alloc_rt_index(wt_alloc_rt_index),
+      .wt_alloc_id(wt_alloc_id),
+      .wt_alloc_tag(wt_alloc_tag),
       .obuf_write_valid(obuf_write_valid),
       .obuf_write_index(obuf_write_index),
       .obuf_write_data(obuf_write_data),
@@ -900,12 +918,15 @@ module iocb_top #(
       .s_wdat_error(wdat_error),
       .err_valid(wt_err_valid),
       .err_type(wt_err_type),
-      .err_index(wt_err_index),
+      .err_line(wt_err_line),
+      .err_id(wt_err_id),
+      .err_tag(wt_err_tag),
       .err_counts(wt_err_counts)
   );
 
   iocb_read_tracker #(
       .ADDR_WIDTH(ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
       .READ_TRACKERS(READ_TRACKERS)
@@ -977,7 +998,11 @@ module iocb_top #(
       .s_rdat_error(rdat_error),
       .err_valid(rt_err_valid),
       .err_type(rt_err_type),
-      .err_index(rt_err_index)
+      .err_line(rt_err_line),
+      .err_id(rt_err_id),
+      .err_tag(rt_err_tag),
+      .rt_alloc_id(rt_alloc_id),
+      .rt_alloc_tag(rt_alloc_tag)
   );
 
   iocb_resp_rob #(
@@ -1249,8 +1274,7 @@ module iocb_top #(
   iocb_error_unit #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .ID_WIDTH(ID_WIDTH),
-      .WRITE_TRACKERS(WRITE_TRACKERS),
-      .READ_TRACKERS(READ_TRACKERS)
+      .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_error_unit (
       .clk(clk),
       .rst_n(rst_n),
@@ -1261,21 +1285,19 @@ module iocb_top #(
       .fe_err_tag(fe_err_tag),
       .wt_err_valid(wt_err_valid),
       .wt_err_type(wt_err_type),
-      .wt_err_index(wt_err_index),
+      .wt_err_line(wt_err_line),
+      .wt_err_id(wt_err_id),
+      .wt_err_tag(wt_err_tag),
       .wt_err_counts(wt_err_counts),
       .rt_err_valid(rt_err_valid),
       .rt_err_type(rt_err_type),
-      .rt_err_index(rt_err_index),
+      .rt_err_line(rt_err_line),
+      .rt_err_id(rt_err_id),
+      .rt_err_tag(rt_err_tag),
       .fp_err_valid(fp_err_valid),
       .fp_err_type(fp_err_type),
       .fp_err_line(fp_err_line),
       .fp_err_count(fp_err_count),
-      .wt_line_flat(wt_line_flat),
-      .rt_line_flat(rt_line_flat),
-      .wt_id_flat(wt_id_flat),
-      .wt_tag_flat(wt_tag_flat),
-      .rt_id_flat(rt_id_flat),
-      .rt_tag_flat(rt_tag_flat),
       .cfg_timeout(cfg_timeout),
       .int_mask(int_mask),
       .int_clear(int_clear),

@@ -1,6 +1,7 @@
 // Write trackers with the ownership buffer, ownership requests and in-order commit.
 module iocb_write_tracker #(
     parameter ADDR_WIDTH = 48,
+    parameter ID_WIDTH = 8,
     parameter WRITE_TRACKERS = 128,
     parameter B_BURSTS = 128,
     parameter READ_TRACKERS = 256
@@ -18,6 +19,8 @@ module iocb_write_tracker #(
     wt_alloc_poison,
     wt_alloc_bidx,
     wt_alloc_rt_index,
+    wt_alloc_id,
+    wt_alloc_tag,
     obuf_write_valid,
     obuf_write_index,
     obuf_write_data,
@@ -94,7 +97,9 @@ module iocb_write_tracker #(
     s_wdat_error,
     err_valid,
     err_type,
-    err_index,
+    err_line,
+    err_id,
+    err_tag,
     err_counts
 );
 
@@ -120,6 +125,8 @@ module iocb_write_tracker #(
   input wire wt_alloc_poison;
   input wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
   input wire [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
+  input wire [ID_WIDTH-1:0] wt_alloc_id;
+  input wire [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
   input wire obuf_write_valid;
   input wire [WT_INDEX_WIDTH-1:0] obuf_write_index;
   input wire [IOCB_LINE_WIDTH-1:0] obuf_write_data;
@@ -198,7 +205,9 @@ module iocb_write_tracker #(
   input wire [IOCB_FAB_ERROR_WIDTH-1:0] s_wdat_error;
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
-  output wire [WT_INDEX_WIDTH-1:0] err_index;
+  output wire [LINE_ADDR_WIDTH-1:0] err_line;
+  output wire [ID_WIDTH-1:0] err_id;
+  output wire [IOCB_TAG_WIDTH-1:0] err_tag;
   output wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
 
   localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
@@ -222,6 +231,8 @@ module iocb_write_tracker #(
   endfunction
 
   // TRACKER VECTORS
+  wire [WRITE_TRACKERS*ID_WIDTH-1:0] id_flat;
+  wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] tag_flat;
   wire [WRITE_TRACKERS*IOCB_HOME_WIDTH-1:0] home_flat;
   wire [WRITE_TRACKERS*B_INDEX_WIDTH-1:0] bidx_flat;
   wire [WRITE_TRACKERS*IOCB_AXI_RESP_WIDTH-1:0] resp_flat;
@@ -245,13 +256,6 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] err_timeout;
   wire [WRITE_TRACKERS-1:0] err_protocol;
   wire [WRITE_TRACKERS-1:0] err_protocol_data;
-  wire [WRITE_TRACKERS-1:0] event_grant;
-  wire [WRITE_TRACKERS-1:0] event_poison_in;
-  wire [WRITE_TRACKERS-1:0] event_poison_out;
-  wire [WRITE_TRACKERS-1:0] event_completion;
-  wire [WRITE_TRACKERS-1:0] event_timeout;
-  wire [WRITE_TRACKERS-1:0] event_protocol;
-  wire [WRITE_TRACKERS-1:0] event_protocol_data;
   wire [WRITE_TRACKERS-1:0] report_grant;
   wire [WRITE_TRACKERS-1:0] report_poison_in;
   wire [WRITE_TRACKERS-1:0] report_poison_out;
@@ -380,6 +384,7 @@ module iocb_write_tracker #(
 
       iocb_write_tracker_entry #(
           .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+          .ID_WIDTH(ID_WIDTH),
           .B_INDEX_WIDTH(B_INDEX_WIDTH),
           .RT_INDEX_WIDTH(RT_INDEX_WIDTH)
       ) u_entry (
@@ -394,6 +399,8 @@ module iocb_write_tracker #(
           .alloc_bidx(wt_alloc_bidx),
           .alloc_opcode(wt_alloc_opcode),
           .alloc_rt_index(wt_alloc_rt_index),
+          .alloc_id(wt_alloc_id),
+          .alloc_tag(wt_alloc_tag),
           .line_done_valid(line_done_valid & (line_done_index == TRACKER_INDEX)),
           .line_done_full(&line_done_mask),
           .may_request(wt_may_request[tracker]),
@@ -428,6 +435,8 @@ module iocb_write_tracker #(
           .timeout_tick(timeout_tick),
           .busy(wt_busy[tracker]),
           .line(wt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
+          .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
+          .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
           .home(home_flat[tracker*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH]),
           .bidx(bidx_flat[tracker*B_INDEX_WIDTH+:B_INDEX_WIDTH]),
           .resp(resp_flat[tracker*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH]),
@@ -451,13 +460,6 @@ module iocb_write_tracker #(
           .err_timeout(err_timeout[tracker]),
           .err_protocol(err_protocol[tracker]),
           .err_protocol_data(err_protocol_data[tracker]),
-          .event_grant(event_grant[tracker]),
-          .event_poison_in(event_poison_in[tracker]),
-          .event_poison_out(event_poison_out[tracker]),
-          .event_completion(event_completion[tracker]),
-          .event_timeout(event_timeout[tracker]),
-          .event_protocol(event_protocol[tracker]),
-          .event_protocol_data(event_protocol_data[tracker]),
           .finish(finish[tracker])
       );
     end
@@ -702,6 +704,8 @@ module iocb_write_tracker #(
 
   // ERROR REPORTS AND COUNTS
   iocb_write_tracker_report #(
+      .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_report (
       .clk(clk),
@@ -713,13 +717,9 @@ module iocb_write_tracker #(
       .err_timeout(err_timeout),
       .err_protocol(err_protocol),
       .err_protocol_data(err_protocol_data),
-      .event_grant(event_grant),
-      .event_poison_in(event_poison_in),
-      .event_poison_out(event_poison_out),
-      .event_completion(event_completion),
-      .event_timeout(event_timeout),
-      .event_protocol(event_protocol),
-      .event_protocol_data(event_protocol_data),
+      .line_flat(wt_line_flat),
+      .id_flat(id_flat),
+      .tag_flat(tag_flat),
       .report_grant(report_grant),
       .report_poison_in(report_poison_in),
       .report_poison_out(report_poison_out),
@@ -729,7 +729,9 @@ module iocb_write_tracker #(
       .report_protocol_data(report_protocol_data),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_index(err_index),
+      .err_line(err_line),
+      .err_id(err_id),
+      .err_tag(err_tag),
       .err_counts(err_counts)
   );
 

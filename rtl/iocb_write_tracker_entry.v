@@ -1,6 +1,7 @@
 // State of one write tracker from allocation until it is free again.
 module iocb_write_tracker_entry #(
     parameter LINE_ADDR_WIDTH = 42,
+    parameter ID_WIDTH = 8,
     parameter B_INDEX_WIDTH = 7,
     parameter RT_INDEX_WIDTH = 8
 ) (
@@ -15,6 +16,8 @@ module iocb_write_tracker_entry #(
     alloc_bidx,
     alloc_opcode,
     alloc_rt_index,
+    alloc_id,
+    alloc_tag,
     line_done_valid,
     line_done_full,
     may_request,
@@ -47,6 +50,8 @@ module iocb_write_tracker_entry #(
     timeout_tick,
     busy,
     line,
+    id,
+    tag,
     home,
     bidx,
     resp,
@@ -70,13 +75,6 @@ module iocb_write_tracker_entry #(
     err_timeout,
     err_protocol,
     err_protocol_data,
-    event_grant,
-    event_poison_in,
-    event_poison_out,
-    event_completion,
-    event_timeout,
-    event_protocol,
-    event_protocol_data,
     finish
 );
 
@@ -112,6 +110,8 @@ module iocb_write_tracker_entry #(
   input wire [B_INDEX_WIDTH-1:0] alloc_bidx;
   input wire [IOCB_OPCODE_WIDTH-1:0] alloc_opcode;
   input wire [RT_INDEX_WIDTH-1:0] alloc_rt_index;  // atomics only
+  input wire [ID_WIDTH-1:0] alloc_id;
+  input wire [IOCB_TAG_WIDTH-1:0] alloc_tag;
   input wire line_done_valid;
   input wire line_done_full;
   input wire may_request;
@@ -144,6 +144,8 @@ module iocb_write_tracker_entry #(
   input wire timeout_tick;
   output wire busy;
   output wire [LINE_ADDR_WIDTH-1:0] line;
+  output wire [ID_WIDTH-1:0] id;
+  output wire [IOCB_TAG_WIDTH-1:0] tag;
   output wire [IOCB_HOME_WIDTH-1:0] home;
   output wire [B_INDEX_WIDTH-1:0] bidx;
   output wire [IOCB_AXI_RESP_WIDTH-1:0] resp;
@@ -167,13 +169,6 @@ module iocb_write_tracker_entry #(
   output wire err_timeout;
   output wire err_protocol;
   output wire err_protocol_data;
-  output wire event_grant;  // error events of this cycle, each counted
-  output wire event_poison_in;
-  output wire event_poison_out;
-  output wire event_completion;
-  output wire event_timeout;
-  output wire event_protocol;
-  output wire event_protocol_data;
   output wire finish;
 
   function automatic [IOCB_AXI_RESP_WIDTH-1:0] mapped_resp;
@@ -223,6 +218,8 @@ module iocb_write_tracker_entry #(
   reg err_protocol_reg;
   reg err_protocol_data_reg;  // an unexpected data message can meet an unexpected response
   reg [LINE_ADDR_WIDTH-1:0] line_reg;
+  reg [ID_WIDTH-1:0] id_reg;
+  reg [IOCB_TAG_WIDTH-1:0] tag_reg;
   reg [IOCB_HOME_WIDTH-1:0] home_reg;
   reg [B_INDEX_WIDTH-1:0] bidx_reg;
   reg [IOCB_OPCODE_WIDTH-1:0] atomic_reg;
@@ -392,8 +389,14 @@ module iocb_write_tracker_entry #(
       (ticks_reg == TICKS_TO_TIMEOUT);
 
   // ERROR EVENTS
-  // One report stands for all events of its cycle, so the counters take the
-  // events themselves.
+  wire event_grant;
+  wire event_poison_in;
+  wire event_poison_out;
+  wire event_completion;
+  wire event_timeout;
+  wire event_protocol;
+  wire event_protocol_data;
+
   assign event_grant = (take_grant & (rsp_error != IOCB_FAB_OK)) |
       (take_grant_data & (dat_error != IOCB_FAB_OK));
   assign event_poison_in = take_grant_data & dat_poison;
@@ -477,6 +480,8 @@ module iocb_write_tracker_entry #(
   always @(posedge clk) begin
     if (alloc_valid) begin
       line_reg <= alloc_line;
+      id_reg <= alloc_id;
+      tag_reg <= alloc_tag;
       home_reg <= alloc_home;
       bidx_reg <= alloc_bidx;
       rt_index_reg <= alloc_rt_index;
@@ -486,6 +491,8 @@ module iocb_write_tracker_entry #(
   // OUTPUTS
   assign busy = busy_reg;
   assign line = line_reg;
+  assign id = id_reg;
+  assign tag = tag_reg;
   assign home = home_reg;
   assign bidx = bidx_reg;
   assign resp = resp_reg;

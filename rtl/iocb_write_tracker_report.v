@@ -1,5 +1,7 @@
-// Error report pick and error event counts of the write trackers.
+// Error reports and error event counts of the write trackers.
 module iocb_write_tracker_report #(
+    parameter LINE_ADDR_WIDTH = 42,
+    parameter ID_WIDTH = 8,
     parameter WRITE_TRACKERS = 128
 ) (
     clk,
@@ -11,13 +13,9 @@ module iocb_write_tracker_report #(
     err_timeout,
     err_protocol,
     err_protocol_data,
-    event_grant,
-    event_poison_in,
-    event_poison_out,
-    event_completion,
-    event_timeout,
-    event_protocol,
-    event_protocol_data,
+    line_flat,
+    id_flat,
+    tag_flat,
     report_grant,
     report_poison_in,
     report_poison_out,
@@ -27,13 +25,14 @@ module iocb_write_tracker_report #(
     report_protocol_data,
     err_valid,
     err_type,
-    err_index,
+    err_line,
+    err_id,
+    err_tag,
     err_counts
 );
 
   `include "iocb_defs.vh"
 
-  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam EVENT_COUNT_WIDTH = $clog2(WRITE_TRACKERS + 1);
   localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);  // two protocol events per tracker
   localparam PICK_GROUP = 16;
@@ -47,13 +46,9 @@ module iocb_write_tracker_report #(
   input wire [WRITE_TRACKERS-1:0] err_timeout;
   input wire [WRITE_TRACKERS-1:0] err_protocol;
   input wire [WRITE_TRACKERS-1:0] err_protocol_data;
-  input wire [WRITE_TRACKERS-1:0] event_grant;
-  input wire [WRITE_TRACKERS-1:0] event_poison_in;
-  input wire [WRITE_TRACKERS-1:0] event_poison_out;
-  input wire [WRITE_TRACKERS-1:0] event_completion;
-  input wire [WRITE_TRACKERS-1:0] event_timeout;
-  input wire [WRITE_TRACKERS-1:0] event_protocol;
-  input wire [WRITE_TRACKERS-1:0] event_protocol_data;
+  input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] line_flat;
+  input wire [WRITE_TRACKERS*ID_WIDTH-1:0] id_flat;
+  input wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] tag_flat;
   output wire [WRITE_TRACKERS-1:0] report_grant;
   output wire [WRITE_TRACKERS-1:0] report_poison_in;
   output wire [WRITE_TRACKERS-1:0] report_poison_out;
@@ -63,7 +58,9 @@ module iocb_write_tracker_report #(
   output wire [WRITE_TRACKERS-1:0] report_protocol_data;
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
-  output wire [WT_INDEX_WIDTH-1:0] err_index;
+  output wire [LINE_ADDR_WIDTH-1:0] err_line;
+  output wire [ID_WIDTH-1:0] err_id;
+  output wire [IOCB_TAG_WIDTH-1:0] err_tag;
   output wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
 
   wire report_any;
@@ -74,16 +71,14 @@ module iocb_write_tracker_report #(
   wire report_is_timeout;
 
   // ERROR REPORTS
-  // Error flags last one cycle. One flagged tracker is reported for the log's
-  // line, ID and tag and the others are dropped, because the counts carry
-  // every event and set INT_STATUS. A report never queues, so count, status
-  // and log move together. The flag holds its tracker until the error unit
-  // has read these fields.
+  // The error flags are the entries' error events, registered, and last one
+  // cycle. One flagged tracker is picked for the log and the others are
+  // only counted. A report never queues, so count, status and log move
+  // together.
   wire [WRITE_TRACKERS-1:0] report_pick;
-  wire [WT_INDEX_WIDTH-1:0] report_index;
-  reg err_valid_reg;
-  reg [IOCB_ERR_TYPE_WIDTH-1:0] err_type_reg;
-  reg [WT_INDEX_WIDTH-1:0] err_index_reg;
+  reg pick_valid_reg;
+  reg [IOCB_ERR_TYPE_WIDTH-1:0] pick_type_reg;
+  reg [WRITE_TRACKERS-1:0] pick_onehot_reg;
 
   iocb_priority_picker #(
       .N(WRITE_TRACKERS),
@@ -93,13 +88,6 @@ module iocb_write_tracker_report #(
                err_protocol | err_protocol_data),
       .grant(report_pick),
       .valid(report_any)
-  );
-
-  iocb_onehot_encoder #(
-      .N(WRITE_TRACKERS)
-  ) u_report_encoder (
-      .onehot(report_pick),
-      .index (report_index)
   );
 
   assign report_is_grant = |(report_pick & err_grant);
@@ -121,31 +109,80 @@ module iocb_write_tracker_report #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      err_type_reg  <= IOCB_ERR_GRANT;
-      err_index_reg <= {WT_INDEX_WIDTH{1'b0}};
+      pick_valid_reg  <= 1'b0;
+      pick_type_reg   <= IOCB_ERR_GRANT;
+      pick_onehot_reg <= {WRITE_TRACKERS{1'b0}};
     end else begin
-      err_valid_reg <= report_any;
-      err_index_reg <= report_index;
+      pick_valid_reg  <= report_any;
+      pick_onehot_reg <= report_pick;
       if (report_is_grant) begin
-        err_type_reg <= IOCB_ERR_GRANT;
+        pick_type_reg <= IOCB_ERR_GRANT;
       end else if (report_is_poison_in) begin
-        err_type_reg <= IOCB_ERR_POISON_IN;
+        pick_type_reg <= IOCB_ERR_POISON_IN;
       end else if (report_is_poison_out) begin
-        err_type_reg <= IOCB_ERR_POISON_OUT;
+        pick_type_reg <= IOCB_ERR_POISON_OUT;
       end else if (report_is_completion) begin
-        err_type_reg <= IOCB_ERR_COMPLETION;
+        pick_type_reg <= IOCB_ERR_COMPLETION;
       end else if (report_is_timeout) begin
-        err_type_reg <= IOCB_ERR_WRITE_TIMEOUT;
+        pick_type_reg <= IOCB_ERR_WRITE_TIMEOUT;
       end else begin
-        err_type_reg <= IOCB_ERR_PROTOCOL;
+        pick_type_reg <= IOCB_ERR_PROTOCOL;
       end
     end
   end
 
+  // REPORT FIELDS
+  // The picked tracker is read one cycle after its flag. It may finish in
+  // that cycle, but the free list cannot hand it out for two more cycles, so
+  // its line, ID and tag still hold. A protocol error reports zero fields,
+  // because the message that caused it carries no line.
+  reg [LINE_ADDR_WIDTH-1:0] pick_line;
+  reg [ID_WIDTH-1:0] pick_id;
+  reg [IOCB_TAG_WIDTH-1:0] pick_tag;
+  reg err_valid_reg;
+  reg [IOCB_ERR_TYPE_WIDTH-1:0] err_type_reg;
+  reg [LINE_ADDR_WIDTH-1:0] err_line_reg;
+  reg [ID_WIDTH-1:0] err_id_reg;
+  reg [IOCB_TAG_WIDTH-1:0] err_tag_reg;
+  wire pick_has_fields;
+  integer select;
+
+  assign pick_has_fields = pick_type_reg != IOCB_ERR_PROTOCOL;
+
+  always @* begin
+    pick_line = {LINE_ADDR_WIDTH{1'b0}};
+    pick_id = {ID_WIDTH{1'b0}};
+    pick_tag = {IOCB_TAG_WIDTH{1'b0}};
+    for (select = 0; select < WRITE_TRACKERS; select = select + 1) begin
+      pick_line = pick_line | (line_flat[select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
+          {LINE_ADDR_WIDTH{pick_onehot_reg[select]}});
+      pick_id = pick_id | (id_flat[select*ID_WIDTH+:ID_WIDTH] & {ID_WIDTH{pick_onehot_reg[select]}});
+      pick_tag = pick_tag | (tag_flat[select*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] &
+          {IOCB_TAG_WIDTH{pick_onehot_reg[select]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_type_reg  <= IOCB_ERR_GRANT;
+    end else begin
+      err_valid_reg <= pick_valid_reg;
+      err_type_reg  <= pick_type_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_valid_reg) begin
+      err_line_reg <= pick_line & {LINE_ADDR_WIDTH{pick_has_fields}};
+      err_id_reg   <= pick_id & {ID_WIDTH{pick_has_fields}};
+      err_tag_reg  <= pick_tag & {IOCB_TAG_WIDTH{pick_has_fields}};
+    end
+  end
+
   // ERROR COUNTS
-  // Every error event is counted two cycles later, in the cycle its report
-  // reaches the error unit.
+  // The flags are counted in the two stages of the population count, so
+  // the counts reach the error unit with the report.
   wire [EVENT_COUNT_WIDTH-1:0] grant_count;
   wire [EVENT_COUNT_WIDTH-1:0] poison_in_count;
   wire [EVENT_COUNT_WIDTH-1:0] poison_out_count;
@@ -159,7 +196,7 @@ module iocb_write_tracker_report #(
   ) u_grant_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .bits (event_grant),
+      .bits (err_grant),
       .count(grant_count)
   );
 
@@ -168,7 +205,7 @@ module iocb_write_tracker_report #(
   ) u_poison_in_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .bits (event_poison_in),
+      .bits (err_poison_in),
       .count(poison_in_count)
   );
 
@@ -177,7 +214,7 @@ module iocb_write_tracker_report #(
   ) u_poison_out_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .bits (event_poison_out),
+      .bits (err_poison_out),
       .count(poison_out_count)
   );
 
@@ -186,7 +223,7 @@ module iocb_write_tracker_report #(
   ) u_completion_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .bits (event_completion),
+      .bits (err_completion),
       .count(completion_count)
   );
 
@@ -195,7 +232,7 @@ module iocb_write_tracker_report #(
   ) u_timeout_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .bits (event_timeout),
+      .bits (err_timeout),
       .count(timeout_count)
   );
 
@@ -204,7 +241,7 @@ module iocb_write_tracker_report #(
   ) u_protocol_count (
       .clk  (clk),
       .rst_n(rst_n),
-      .bits ({event_protocol, event_protocol_data}),
+      .bits ({err_protocol, err_protocol_data}),
       .count(protocol_count)
   );
 
@@ -217,9 +254,13 @@ module iocb_write_tracker_report #(
     counts_flat[IOCB_ERR_WRITE_TIMEOUT*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = {1'b0, timeout_count};
     counts_flat[IOCB_ERR_PROTOCOL*WT_COUNT_WIDTH+:WT_COUNT_WIDTH] = protocol_count;
   end
+
+  // OUTPUTS
   assign err_valid  = err_valid_reg;
   assign err_type   = err_type_reg;
-  assign err_index  = err_index_reg;
+  assign err_line   = err_line_reg;
+  assign err_id     = err_id_reg;
+  assign err_tag    = err_tag_reg;
   assign err_counts = counts_flat;
 
 endmodule

@@ -13,13 +13,23 @@ module iocb_error_unit_checker #(
     input logic rst_n,
     input logic fe_err_valid,
     input logic [TYPE_WIDTH-1:0] fe_err_type,
+    input logic [ADDR_WIDTH-1:0] fe_err_addr,
+    input logic [ID_WIDTH-1:0] fe_err_id,
+    input logic [TAG_WIDTH-1:0] fe_err_tag,
     input logic wt_err_valid,
     input logic [TYPE_WIDTH-1:0] wt_err_type,
+    input logic [ADDR_WIDTH-7:0] wt_err_line,
+    input logic [ID_WIDTH-1:0] wt_err_id,
+    input logic [TAG_WIDTH-1:0] wt_err_tag,
     input logic [ERR_TYPES*WT_COUNT_WIDTH-1:0] wt_err_counts,
     input logic rt_err_valid,
     input logic [TYPE_WIDTH-1:0] rt_err_type,
+    input logic [ADDR_WIDTH-7:0] rt_err_line,
+    input logic [ID_WIDTH-1:0] rt_err_id,
+    input logic [TAG_WIDTH-1:0] rt_err_tag,
     input logic fp_err_valid,
     input logic [TYPE_WIDTH-1:0] fp_err_type,
+    input logic [ADDR_WIDTH-7:0] fp_err_line,
     input logic [FP_COUNT_WIDTH-1:0] fp_err_count,
     input logic [TIMEOUT_WIDTH-1:0] cfg_timeout,
     input logic [ERR_TYPES-1:0] int_mask,
@@ -97,6 +107,99 @@ module iocb_error_unit_checker #(
       $past(rst_n) && $past(rst_n, 2) && $past(arrived != '0, 2) |-> log_valid)
   else $error("%m: error log empty after an error");
   // verilog_format: on
+
+  // LOG CONTENTS
+  // The log takes the fields of the first report of a cycle, in the order
+  // front end, write tracker, read tracker, fabric port, as its reporter sent
+  // them. The tracker and fabric port addresses are line addresses.
+  logic first_valid;
+  logic [TYPE_WIDTH-1:0] first_type;
+  logic [ADDR_WIDTH-1:0] first_addr;
+  logic [ID_WIDTH-1:0] first_id;
+  logic [TAG_WIDTH-1:0] first_tag;
+  logic staged_valid;
+  logic [TYPE_WIDTH-1:0] staged_type;
+  logic [ADDR_WIDTH-1:0] staged_addr;
+  logic [ID_WIDTH-1:0] staged_id;
+  logic [TAG_WIDTH-1:0] staged_tag;
+  logic model_valid;
+  logic [TYPE_WIDTH-1:0] model_type;
+  logic [ADDR_WIDTH-1:0] model_addr;
+  logic [ID_WIDTH-1:0] model_id;
+  logic [TAG_WIDTH-1:0] model_tag;
+
+  always_comb begin
+    first_valid = fe_err_valid || wt_err_valid || rt_err_valid || fp_err_valid;
+    first_type = fp_err_type;
+    first_addr = {fp_err_line, 6'h0};
+    first_id = '0;
+    first_tag = '0;
+    if (fe_err_valid) begin
+      first_type = fe_err_type;
+      first_addr = fe_err_addr;
+      first_id = fe_err_id;
+      first_tag = fe_err_tag;
+    end else if (wt_err_valid) begin
+      first_type = wt_err_type;
+      first_addr = {wt_err_line, 6'h0};
+      first_id = wt_err_id;
+      first_tag = wt_err_tag;
+    end else if (rt_err_valid) begin
+      first_type = rt_err_type;
+      first_addr = {rt_err_line, 6'h0};
+      first_id = rt_err_id;
+      first_tag = rt_err_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      staged_valid <= 1'b0;
+      model_valid <= 1'b0;
+      model_type <= '0;
+      model_addr <= '0;
+      model_id <= '0;
+      model_tag <= '0;
+    end else begin
+      if (reset_seen) begin
+        log_contents :
+        assert (log_valid == model_valid && log_type == model_type && log_addr == model_addr &&
+                log_id == model_id && log_tag == model_tag)
+        else
+          $error(
+              "%m: log valid %0b type %0d address %h ID %h tag %h, expected %0b %0d %h %h %h",
+              log_valid,
+              log_type,
+              log_addr,
+              log_id,
+              log_tag,
+              model_valid,
+              model_type,
+              model_addr,
+              model_id,
+              model_tag
+          );
+      end
+      staged_valid <= first_valid;
+      staged_type <= first_type;
+      staged_addr <= first_addr;
+      staged_id <= first_id;
+      staged_tag <= first_tag;
+      if (staged_valid && (!model_valid || log_clear)) begin
+        model_valid <= 1'b1;
+        model_type <= staged_type;
+        model_addr <= staged_addr;
+        model_id <= staged_id;
+        model_tag <= staged_tag;
+      end else if (log_clear) begin
+        model_valid <= 1'b0;
+        model_type <= '0;
+        model_addr <= '0;
+        model_id <= '0;
+        model_tag <= '0;
+      end
+    end
+  end
 
   // COUNTERS
   // The counts are checked procedurally, because $past inside a generate
@@ -249,13 +352,23 @@ bind iocb_error_unit iocb_error_unit_checker #(
     .rst_n(rst_n),
     .fe_err_valid(fe_err_valid),
     .fe_err_type(fe_err_type),
+    .fe_err_addr(fe_err_addr),
+    .fe_err_id(fe_err_id),
+    .fe_err_tag(fe_err_tag),
     .wt_err_valid(wt_err_valid),
     .wt_err_type(wt_err_type),
+    .wt_err_line(wt_err_line),
+    .wt_err_id(wt_err_id),
+    .wt_err_tag(wt_err_tag),
     .wt_err_counts(wt_err_counts),
     .rt_err_valid(rt_err_valid),
     .rt_err_type(rt_err_type),
+    .rt_err_line(rt_err_line),
+    .rt_err_id(rt_err_id),
+    .rt_err_tag(rt_err_tag),
     .fp_err_valid(fp_err_valid),
     .fp_err_type(fp_err_type),
+    .fp_err_line(fp_err_line),
     .fp_err_count(fp_err_count),
     .cfg_timeout(cfg_timeout),
     .int_mask(int_mask),

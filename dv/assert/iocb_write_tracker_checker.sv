@@ -37,13 +37,13 @@ module iocb_write_tracker_checker #(
     input logic normal_ready,
     input logic reserved_push,
     input logic reserved_ready,
-    input logic [WRITE_TRACKERS-1:0] event_grant,
-    input logic [WRITE_TRACKERS-1:0] event_poison_in,
-    input logic [WRITE_TRACKERS-1:0] event_poison_out,
-    input logic [WRITE_TRACKERS-1:0] event_completion,
-    input logic [WRITE_TRACKERS-1:0] event_timeout,
-    input logic [WRITE_TRACKERS-1:0] event_protocol,
-    input logic [WRITE_TRACKERS-1:0] event_protocol_data,
+    input logic [WRITE_TRACKERS-1:0] err_grant,
+    input logic [WRITE_TRACKERS-1:0] err_poison_in,
+    input logic [WRITE_TRACKERS-1:0] err_poison_out,
+    input logic [WRITE_TRACKERS-1:0] err_completion,
+    input logic [WRITE_TRACKERS-1:0] err_timeout,
+    input logic [WRITE_TRACKERS-1:0] err_protocol,
+    input logic [WRITE_TRACKERS-1:0] err_protocol_data,
     input logic [10*$clog2(2*WRITE_TRACKERS+1)-1:0] err_counts,
     input logic [WRITE_TRACKERS-1:0] err_pending
 );
@@ -100,8 +100,8 @@ module iocb_write_tracker_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (write_back_unsent & wt_finish) == '0)
   else $error("%m: tracker freed with its write-back unsent (%h)", write_back_unsent & wt_finish);
 
-  // Error reports name the tracker's line, ID and tag, so a tracker is not
-  // freed while one of them still waits for the error unit.
+  // An error report reads its tracker's line, ID and tag in the cycle after
+  // the flag, so a tracker is not freed while a flag is set.
   no_free_with_report :
   assert property (@(posedge clk) disable iff (!rst_n) (err_pending & wt_finish) == '0)
   else $error("%m: tracker freed with an error report pending (%h)", err_pending & wt_finish);
@@ -148,7 +148,8 @@ module iocb_write_tracker_checker #(
   else $error("%m: write-back queue overflow");
 
   // ERROR COUNTS
-  // Each type's count is the number of its events two cycles before.
+  // Each error event sets its flag for one cycle, and each type's count is
+  // the number of its flags two cycles before.
   localparam int COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
   localparam int ERR_TYPES = 10;
 
@@ -158,12 +159,12 @@ module iocb_write_tracker_checker #(
 
   always_comb begin
     for (int error_type = 0; error_type < ERR_TYPES; error_type++) events[error_type] = 0;
-    events[2] = $countones(event_grant);
-    events[4] = $countones(event_completion);
-    events[5] = $countones(event_poison_in);
-    events[6] = $countones(event_poison_out);
-    events[7] = $countones(event_timeout);
-    events[9] = $countones(event_protocol) + $countones(event_protocol_data);
+    events[2] = $countones(err_grant);
+    events[4] = $countones(err_completion);
+    events[5] = $countones(err_poison_in);
+    events[6] = $countones(err_poison_out);
+    events[7] = $countones(err_timeout);
+    events[9] = $countones(err_protocol) + $countones(err_protocol_data);
   end
 
   always @(posedge clk) begin
@@ -228,13 +229,13 @@ bind iocb_write_tracker iocb_write_tracker_checker #(
     .normal_ready(u_writeback.normal_ready_unused),
     .reserved_push(u_writeback.reserved_push),
     .reserved_ready(u_writeback.reserved_ready_unused),
-    .event_grant(event_grant),
-    .event_poison_in(event_poison_in),
-    .event_poison_out(event_poison_out),
-    .event_completion(event_completion),
-    .event_timeout(event_timeout),
-    .event_protocol(event_protocol),
-    .event_protocol_data(event_protocol_data),
+    .err_grant(err_grant),
+    .err_poison_in(err_poison_in),
+    .err_poison_out(err_poison_out),
+    .err_completion(err_completion),
+    .err_timeout(err_timeout),
+    .err_protocol(err_protocol),
+    .err_protocol_data(err_protocol_data),
     .err_counts(err_counts),
     .err_pending(err_grant | err_poison_in | err_poison_out | err_completion | err_timeout | err_protocol |
                  err_protocol_data)

@@ -11,6 +11,7 @@ module tb_write_tracker #(
   /* verilator lint_off WIDTHTRUNC */
 
   localparam ADDR_WIDTH = 48;
+  localparam ID_WIDTH = 8;
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
@@ -104,6 +105,8 @@ module tb_write_tracker #(
   logic [IOCB_OPCODE_WIDTH-1:0] wt_alloc_opcode;
   logic [$clog2(READ_TRACKERS)-1:0] wt_bdone_rt_index;
   logic [$clog2(READ_TRACKERS)-1:0] wt_alloc_rt_index;
+  logic [ID_WIDTH-1:0] wt_alloc_id;
+  logic [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
   logic s_atomic_done_valid;
   logic s_atomic_done_ready;
   logic [WT_INDEX_WIDTH-1:0] s_atomic_done_index;
@@ -183,11 +186,14 @@ module tb_write_tracker #(
   logic [IOCB_FAB_ERROR_WIDTH-1:0] s_wdat_error;
   logic err_valid;
   logic [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
-  logic [WT_INDEX_WIDTH-1:0] err_index;
+  logic [LINE_ADDR_WIDTH-1:0] err_line;
+  logic [ID_WIDTH-1:0] err_id;
+  logic [IOCB_TAG_WIDTH-1:0] err_tag;
   logic [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
 
   iocb_write_tracker #(
       .ADDR_WIDTH(ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
       .B_BURSTS(B_BURSTS),
       .READ_TRACKERS(READ_TRACKERS)
@@ -205,6 +211,8 @@ module tb_write_tracker #(
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
       .wt_alloc_rt_index(wt_alloc_rt_index),
+      .wt_alloc_id(wt_alloc_id),
+      .wt_alloc_tag(wt_alloc_tag),
       .obuf_write_valid(obuf_write_valid),
       .obuf_write_index(obuf_write_index),
       .obuf_write_data(obuf_write_data),
@@ -281,7 +289,9 @@ module tb_write_tracker #(
       .s_wdat_error(s_wdat_error),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_index(err_index),
+      .err_line(err_line),
+      .err_id(err_id),
+      .err_tag(err_tag),
       .err_counts(err_counts)
   );
 
@@ -343,9 +353,9 @@ module tb_write_tracker #(
   int credit_returns[$];
   int credits;
   int holds_outstanding;
-  int expected_errors[int];
+  int expected_errors[string];
   typedef struct {
-    int key;
+    string key;
     int cycle;
   } report_t;
   report_t early_reports[$];
@@ -369,6 +379,8 @@ module tb_write_tracker #(
   bit relaxed_of[N];
   int age_of[N];
   longint line_of[N];
+  int id_of[N];
+  int tag_of[N];
   bit [1:0] rtype_of[N];
   bit nosnoop_of[N];
   bit aw_poison_of[N];
@@ -472,10 +484,17 @@ module tb_write_tracker #(
     return IOCB_RESP_OKAY;
   endfunction
 
+  // A report carries the line, ID and tag of its tracker, and zero for a
+  // protocol error.
+  function automatic string report_key(int kind, longint line, int id, int tag);
+    return $sformatf("type %0d line %h ID %h tag %h", kind, line, id, tag);
+  endfunction
+
   // A report may come a little ahead of the model, which sees a device
   // write only when it reaches the port.
   function automatic void expect_error(int kind, int index);
-    int key = kind * 1024 + index;
+    string key = kind == IOCB_ERR_PROTOCOL ? report_key(kind, 0, 0, 0) :
+        report_key(kind, line_of[index], id_of[index], tag_of[index]);
     expected_counts[kind]++;
     foreach (early_reports[position])
       if (early_reports[position].key == key) begin
@@ -667,6 +686,8 @@ module tb_write_tracker #(
       wt_alloc_nosnoop = item.nosnoop;
       wt_alloc_poison = item.poison;
       wt_alloc_bidx = B_INDEX_WIDTH'(item.name % B_BURSTS);
+      wt_alloc_id = ID_WIDTH'(item.name * 37 + item.stream);
+      wt_alloc_tag = IOCB_TAG_WIDTH'(item.name * 40503);
     end
 
     // W data, one ownership buffer write per cycle
@@ -792,6 +813,8 @@ module tb_write_tracker #(
       relaxed_of[index] = item.relaxed;
       age_of[index] = serial++;
       line_of[index] = item.line;
+      id_of[index] = int'(wt_alloc_id);
+      tag_of[index] = int'(wt_alloc_tag);
       rtype_of[index] = item.rtype;
       nosnoop_of[index] = item.nosnoop;
       aw_poison_of[index] = item.poison;
@@ -1186,8 +1209,9 @@ module tb_write_tracker #(
     end
 
     // error reports
-    // One report names a tracker of each cycle with errors, in the cycle
-    // those errors are counted. Events of other trackers are only counted.
+    // One report gives the line, ID and tag of a tracker of each cycle with
+    // errors, in the cycle those errors are counted. Events of other trackers
+    // are only counted.
     begin
       int counted = 0;
       for (int kind = 0; kind < IOCB_ERR_TYPES; kind++)
@@ -1198,15 +1222,14 @@ module tb_write_tracker #(
         fail($sformatf("error report of type %0d with no error of that type counted", err_type));
     end
     if (err_valid) begin
-      int key = int'(err_type) * 1024 + int'(err_index);
+      string key = report_key(int'(err_type), longint'(err_line), int'(err_id), int'(err_tag));
       checks++;
       if (!expected_errors.exists(key) || expected_errors[key] == 0)
         early_reports.push_back('{key: key, cycle: cycle});
       else expected_errors[key]--;
     end
     while (early_reports.size() > 0 && early_reports[0].cycle + 8 < cycle) begin
-      fail($sformatf("unexpected error type %0d for tracker %0d", early_reports[0].key / 1024,
-                     early_reports[0].key % 1024));
+      fail($sformatf("unexpected error report, %s", early_reports[0].key));
       void'(early_reports.pop_front());
     end
 
@@ -1362,8 +1385,7 @@ module tb_write_tracker #(
         fail($sformatf("error type %0d counted %0d times, expected %0d", kind, seen_counts[kind],
                        expected_counts[kind]));
     foreach (early_reports[position])
-      fail($sformatf("unexpected error type %0d for tracker %0d", early_reports[position].key / 1024,
-                     early_reports[position].key % 1024));
+      fail($sformatf("unexpected error report, %s", early_reports[position].key));
     for (int index = 0; index < trackers; index++) begin
       if (acks_owed[index] != 0) fail($sformatf("tracker %0d owes %0d GRANT_ACK", index,
                                                 acks_owed[index]));
