@@ -376,11 +376,104 @@ module iocb_write_tracker #(
       .m_ack_home(m_ack_home)
   );
 
+  // ANSWER REGISTERS
+  // Fabric answers are registered again here, one copy per group of
+  // ANSWER_LANES entries, because a single register of the fabric port
+  // cannot drive every entry in a cycle. A group copy loads only for an
+  // answer to its group, so an entry acts on an answer one cycle after the
+  // port. The tick is delayed with them, so an answer in the cycle of a tick
+  // still wins.
+  localparam ANSWER_LANES = (WRITE_TRACKERS < 16) ? WRITE_TRACKERS : 16;
+  localparam ANSWER_GROUPS = (WRITE_TRACKERS + ANSWER_LANES - 1) / ANSWER_LANES;
+  localparam LANE_WIDTH = $clog2(ANSWER_LANES);
+
+  reg [ANSWER_GROUPS-1:0] group_rsp_valid_reg;
+  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_rsp_lane_reg;
+  reg [ANSWER_GROUPS*IOCB_FAB_OPCODE_WIDTH-1:0] group_rsp_opcode_reg;
+  reg [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_rsp_error_reg;
+  reg [ANSWER_GROUPS-1:0] group_dat_valid_reg;
+  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_dat_lane_reg;
+  reg [ANSWER_GROUPS-1:0] group_dat_poison_reg;
+  reg [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_dat_error_reg;
+  reg [ANSWER_GROUPS-1:0] group_regrant_valid_reg;
+  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_regrant_lane_reg;
+  reg answer_tick_reg;
+  reg [WT_INDEX_WIDTH-1:0] answer_index_reg;  // for the device completion
+
+  genvar group;
+  generate
+    for (group = 0; group < ANSWER_GROUPS; group = group + 1) begin : g_answer
+      wire rsp_here;
+      wire dat_here;
+      wire regrant_here;
+
+      if (ANSWER_GROUPS == 1) begin : g_single
+        assign rsp_here = s_wrsp_valid;
+        assign dat_here = s_wdat_valid;
+        assign regrant_here = s_wregrant_valid;
+      end else begin : g_select
+        localparam [WT_INDEX_WIDTH-LANE_WIDTH-1:0] GROUP_NUMBER = group;
+
+        assign rsp_here = s_wrsp_valid &
+            (s_wrsp_index[WT_INDEX_WIDTH-1:LANE_WIDTH] == GROUP_NUMBER);
+        assign dat_here = s_wdat_valid &
+            (s_wdat_index[WT_INDEX_WIDTH-1:LANE_WIDTH] == GROUP_NUMBER);
+        assign regrant_here = s_wregrant_valid &
+            (s_wregrant_index[WT_INDEX_WIDTH-1:LANE_WIDTH] == GROUP_NUMBER);
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          group_rsp_valid_reg[group] <= 1'b0;
+          group_dat_valid_reg[group] <= 1'b0;
+          group_regrant_valid_reg[group] <= 1'b0;
+        end else begin
+          group_rsp_valid_reg[group] <= rsp_here;
+          group_dat_valid_reg[group] <= dat_here;
+          group_regrant_valid_reg[group] <= regrant_here;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rsp_here) begin
+          group_rsp_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wrsp_index[LANE_WIDTH-1:0];
+          group_rsp_opcode_reg[group*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH] <= s_wrsp_opcode;
+          group_rsp_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH] <= s_wrsp_error;
+        end
+        if (dat_here) begin
+          group_dat_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wdat_index[LANE_WIDTH-1:0];
+          group_dat_poison_reg[group] <= s_wdat_poison;
+          group_dat_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH] <= s_wdat_error;
+        end
+        if (regrant_here) begin
+          group_regrant_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wregrant_index[LANE_WIDTH-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_tick_reg <= 1'b0;
+    end else begin
+      answer_tick_reg <= timeout_tick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_wrsp_valid) begin
+      answer_index_reg <= s_wrsp_index;
+    end
+  end
+
   // TRACKERS
   genvar tracker;
   generate
     for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_tracker
       localparam [WT_INDEX_WIDTH-1:0] TRACKER_INDEX = tracker;
+      localparam integer GROUP = tracker / ANSWER_LANES;
+      localparam integer LANE_NUMBER = tracker % ANSWER_LANES;
+      localparam [LANE_WIDTH-1:0] LANE = LANE_NUMBER[LANE_WIDTH-1:0];
 
       iocb_write_tracker_entry #(
           .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
@@ -408,13 +501,16 @@ module iocb_write_tracker #(
           .send_valid(request_send[tracker]),
           .launch_valid((request_launch & (m_wreq_index == TRACKER_INDEX)) |
                         (device_launch & (m_wb_index == TRACKER_INDEX))),
-          .rsp_valid(s_wrsp_valid & (s_wrsp_index == TRACKER_INDEX)),
-          .rsp_opcode(s_wrsp_opcode),
-          .rsp_error(s_wrsp_error),
-          .dat_valid(s_wdat_valid & (s_wdat_index == TRACKER_INDEX)),
-          .dat_poison(s_wdat_poison),
-          .dat_error(s_wdat_error),
-          .regrant_valid(s_wregrant_valid & (s_wregrant_index == TRACKER_INDEX)),
+          .rsp_valid(group_rsp_valid_reg[GROUP] &
+                     (group_rsp_lane_reg[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE)),
+          .rsp_opcode(group_rsp_opcode_reg[GROUP*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH]),
+          .rsp_error(group_rsp_error_reg[GROUP*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH]),
+          .dat_valid(group_dat_valid_reg[GROUP] &
+                     (group_dat_lane_reg[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE)),
+          .dat_poison(group_dat_poison_reg[GROUP]),
+          .dat_error(group_dat_error_reg[GROUP*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH]),
+          .regrant_valid(group_regrant_valid_reg[GROUP] &
+                         (group_regrant_lane_reg[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE)),
           .release_valid(snp_release_valid & (snp_release_index == TRACKER_INDEX)),
           .commit_valid(commit_onehot[tracker]),
           .device_issue_valid(device_issue_onehot[tracker]),
@@ -432,7 +528,7 @@ module iocb_write_tracker #(
           .report_timeout(report_timeout[tracker]),
           .report_protocol(report_protocol[tracker]),
           .report_protocol_data(report_protocol_data[tracker]),
-          .timeout_tick(timeout_tick),
+          .timeout_tick(answer_tick_reg),
           .busy(wt_busy[tracker]),
           .line(wt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
           .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
@@ -577,6 +673,10 @@ module iocb_write_tracker #(
   );
 
   // WRITE-BACK PATH
+  // Grant data is written at the port, a cycle before its entry takes the
+  // answer. data_expected already leaves out an entry that takes another
+  // answer in this cycle, so a data message that the entry will drop writes
+  // nothing.
   wire grant_write_valid;
 
   assign grant_write_valid = s_wdat_valid & data_expected[s_wdat_index];
@@ -649,7 +749,7 @@ module iocb_write_tracker #(
   wire [WT_INDEX_WIDTH-1:0] device_answer_index;
 
   assign device_answered = |answer_device;
-  assign device_answer_index = s_wrsp_index;
+  assign device_answer_index = answer_index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

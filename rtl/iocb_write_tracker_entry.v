@@ -159,7 +159,7 @@ module iocb_write_tracker_entry #(
   output wire atomic_ready;
   output wire [IOCB_OPCODE_WIDTH-1:0] atomic;  // zero for a write
   output wire [RT_INDEX_WIDTH-1:0] rt_index;
-  output wire data_expected;
+  output wire data_expected;  // GRANT_DATA at the port now is taken next cycle
   output wire answer_device;
   output wire ack_pending;
   output wire err_grant;
@@ -508,7 +508,7 @@ module iocb_write_tracker_entry #(
   assign atomic_ready = (state_reg == STATE_ATOMIC_WAIT) & may_commit & may_request;
   assign atomic = atomic_reg;
   assign rt_index = rt_index_reg;
-  assign data_expected = waits_grant_data;
+  assign data_expected = waits_grant_data & ~take_grant_data & ~take_retry;
   assign answer_device = take_completion;
   assign ack_pending = ack_pending_reg;
   assign err_grant = err_grant_reg;

@@ -156,7 +156,8 @@ module iocb_write_tracker_report #(
     for (select = 0; select < WRITE_TRACKERS; select = select + 1) begin
       pick_line = pick_line | (line_flat[select*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] &
           {LINE_ADDR_WIDTH{pick_onehot_reg[select]}});
-      pick_id = pick_id | (id_flat[select*ID_WIDTH+:ID_WIDTH] & {ID_WIDTH{pick_onehot_reg[select]}});
+      pick_id = pick_id | (id_flat[select*ID_WIDTH+:ID_WIDTH] &
+          {ID_WIDTH{pick_onehot_reg[select]}});
       pick_tag = pick_tag | (tag_flat[select*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] &
           {IOCB_TAG_WIDTH{pick_onehot_reg[select]}});
     end

@@ -404,6 +404,10 @@ module tb_write_tracker #(
   int retire_cycle[N];
   bit waiting[N];
   int wait_ticks[N];
+  // The entries take answers and the tick one cycle after the port.
+  bit waiting_before[N];
+  bit tick_before;
+  bit completion_before;
   bit commit_gate[N];
   bit request_gate[N];
   int commit_cycle[N];
@@ -947,11 +951,10 @@ module tb_write_tracker #(
     // atomic results
     if (s_atomic_done_valid) begin
       int index = s_atomic_done_index;
-      bit completion = s_wrsp_valid && !rsp_bogus && s_wrsp_opcode == IOCB_RSP_COMPLETION;
       checks++;
-      if (s_atomic_done_ready !== !completion)
-        fail($sformatf("atomic result ready %b with a completion %b in the same cycle", s_atomic_done_ready,
-                       completion));
+      if (s_atomic_done_ready !== !completion_before)
+        fail($sformatf("atomic result ready %b with a completion %b in the cycle before",
+                       s_atomic_done_ready, completion_before));
       if (s_atomic_done_ready) begin
         result_t result = atomic_results.pop_front();
         if (phase[index] != PH_ATOMIC_SENT)
@@ -965,14 +968,13 @@ module tb_write_tracker #(
     end
 
     // timeouts
-    if (timeout_tick) begin
+    // The tick of the cycle before counts for every write that was still
+    // waiting at the end of that cycle and is not launched again in this one.
+    if (tick_before) begin
       for (int index = 0; index < trackers; index++) begin
-        bit answered = (s_wrsp_valid && !rsp_bogus && s_wrsp_index == index &&
-                        s_wrsp_opcode != IOCB_RSP_RETRY) ||
-            (s_wdat_valid && !dat_bogus && s_wdat_index == index);
         bit launched = (m_wreq_valid && m_wreq_ready && m_wreq_index == index) ||
             (m_wb_valid && m_wb_ready && m_wb_comp && m_wb_index == index);
-        if (waiting[index] && !launched && !answered) begin
+        if (waiting_before[index] && !launched) begin
           wait_ticks[index]++;
           if (wait_ticks[index] == 3) expect_error(IOCB_ERR_WRITE_TIMEOUT, index);
         end
@@ -1250,6 +1252,10 @@ module tb_write_tracker #(
       credits++;
     end
     credit_returns.sort();
+
+    waiting_before = waiting;
+    tick_before = timeout_tick;
+    completion_before = s_wrsp_valid && !rsp_bogus && s_wrsp_opcode == IOCB_RSP_COMPLETION;
   endtask
 
   // LINE GENERATION
@@ -1493,7 +1499,10 @@ module tb_write_tracker #(
       request_gate[index] = 0;
       held_of[index] = 0;
       waiting[index] = 0;
+      waiting_before[index] = 0;
     end
+    tick_before = 0;
+    completion_before = 0;
     for (int entry = 0; entry < IOCB_HOMES_MAX; entry++)
       cfg_home_table[entry*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] = IOCB_HOME_WIDTH'(entry % 3);
     set_defaults();

@@ -417,10 +417,11 @@ task automatic atomic_meets_completion();
   pending_lines.push_back(make_atomic(5, LINE_POOL + 25, IOCB_AXOP_ATOMIC_SWAP, 8, 0));
   wait_phase(device, PH_DEV_SENT, 200);
   wait_phase(atomic, PH_ATOMIC_SENT, 200);
+  // The entry takes the COMPLETION one cycle after the port.
   foreach (inbound[position])
     if (inbound[position].opcode == IOCB_RSP_COMPLETION && inbound[position].kind == 0 &&
         inbound[position].index == index_of_name(device) && atomic_results.size() == 1)
-      atomic_results[0].due = inbound[position].due;
+      atomic_results[0].due = inbound[position].due + 1;
   run_until_idle(5000);
   if (atomic_waits == waits_before) fail("no atomic result met a completion");
 
