@@ -97,7 +97,8 @@ R beat generation      6       start pick, burst lookup with the burst fields
                                beat (read data RAM read), output register,
                                output FIFO, then the R skid buffer
 fabric in              2       inbound register and checks (message in t,
-                               unit sees it in t + 1), credit pulse in t + 2
+                               unit sees it in t + 1), credit pulse in t + 2.
+                               A write tracker entry sees an answer in t + 2.
 fabric out             1       one output register per channel and lane
 =====================  ======  ================================================
 
@@ -297,21 +298,38 @@ write keeps the set of barriers that were incomplete at its allocation.
 set leaves ``wt_busy``, at most one per cycle, lowest entry first.
 
 The error unit has two stages. Status, log and counts change two cycles after
-an event, and ``irq`` follows INT_STATUS by one cycle. The front end reports
-at most one error per cycle, AW first, so an AR error waits one cycle. The
-read tracker reports one error per cycle, from flags that hold a tracker until
-its report has gone, and its errors are counted from their reports. Each
-answer is logged when it arrives, also one that a replay replaces, and a replay
-is not sent before the report of the answer it replaces. Write tracker error flags last one cycle, and the write tracker reports
-one flagged tracker of that cycle, which gives the log its line, ID and tag.
-Every error event of the write trackers is counted per type in a population
-count over two pipeline stages (groups of 16 trackers, then the groups). The
-counts arrive with the report and also set INT_STATUS, so a count, its
-INT_STATUS bit and the log entry change in the same cycle even when many
-trackers fail at one timeout tick. The fabric port counts its protocol errors
-of a cycle (up to 8) in the same way. The timeout
-tick prescaler runs freely from reset, and its period compare is registered
-one cycle ahead of the 256-cycle wrap.
+a report reaches it, and ``irq`` follows INT_STATUS by one cycle. Every report
+carries the address or line, ID and tag that the log takes, so the error unit
+reads no tracker state. The front end reports at most one error per cycle, AW
+first, so an AR error waits one cycle. The fabric port reports a protocol
+error with the message's line, if it has one, and counts its protocol errors
+of a cycle (up to 8).
+
+Each tracker keeps the ID and tag of its burst from allocation, beside its
+line. A tracker report is built in two steps. One flagged tracker is picked
+and the pick is registered as a one-hot vector, and in the next cycle the
+picked tracker's line, ID and tag are selected into the report register. A
+tracker that finishes in that cycle is not handed out by the free list for two
+more cycles, so the fields still belong to the error.
+
+* The read tracker reports one error per cycle, from flags that hold a
+  tracker until it is picked, and its errors are counted from their reports.
+  Each answer is logged when it arrives, also one that a replay replaces, and
+  a replay is not sent before the pick of the answer it replaces.
+* The write tracker's error flags are its error events registered, and last
+  one cycle. One flagged tracker of a cycle is reported, with zero line, ID
+  and tag for a protocol error, whose message names no line. The flags of
+  every tracker are counted per type in a population count over two stages
+  (groups of 16 trackers, then the groups), so the answer decode ends at the
+  flag register. The counts arrive with the report, three cycles after the
+  entry takes the answer, and set INT_STATUS, so a count, its INT_STATUS bit
+  and the log entry change in the same cycle even when many trackers fail at
+  one timeout tick.
+
+The timeout tick prescaler runs freely from reset, and its period compare is
+registered one cycle ahead of the 256-cycle wrap. The write tracker takes the
+tick through a register of its own, together with the fabric answers (see
+the interfaces between units, section Write tracker and fabric port).
 
 The APB slave has ``s_apb_pready`` low in reset and high from the first cycle
 after it. ``s_apb_prdata`` and ``s_apb_pslverr`` are registered from the
@@ -841,6 +859,14 @@ counts of the write tracker add 128 report bits per type in one cycle, and
 the read tracker's worst path runs from the AW splitter's record through an
 atomic's allocation into the mask RAM's held data.
 
+These tables were measured before the trackers carried the fields of their
+error reports and before the write tracker registered the fabric answers and
+its error flags ahead of the counts (see Device order, barriers and errors).
+The error unit then selected the line, ID and tag of every tracker itself,
+which gave it 55,854 cells for 461 flops at the full build. Neither build has
+been synthesized again since, so the rows of the error unit, the trackers and
+the ordering table are those of the earlier RTL.
+
 Two units stay short of the aim at the mid build, though both now have
 positive slack:
 
@@ -1159,7 +1185,10 @@ The pins of a unit must fit along its die edge, about ten per micron, so the
 snoop engine (2,224 pins) and fabric port (3,537) are laid out at 20%
 utilization and the error unit (3,563) at 10%. At 40% the snoop engine's
 pin placement failed. The error unit run was stopped in its first detailed
-routing pass, with 3,052 violations, after about 80 minutes.
+routing pass, with 3,052 violations, after about 80 minutes. That run had
+the earlier error unit, which took the line, ID and tag vectors of every
+tracker. The present unit has 610 port bits at the mid build (Yosys ``stat``
+after elaboration), and it has not been laid out again.
 
 Note that the BC Liberty files of the platform come from a later release than
 the WC files, and the flow warns (STA-1111) that the timing groups of the
@@ -1252,8 +1281,11 @@ take ``rt_may_issue_stored``, the same bit without the allocation cycle, so
 that the allocation path stays out of the request pick. A tracker requests
 from its second cycle on, when the two are equal. ``wt_retire`` is the one
 retire port. A commit or a device completion unlinks exactly one write per
-cycle. ``wt_id_flat``, ``wt_tag_flat``, ``rt_id_flat`` and
-``rt_tag_flat`` give the error unit the ID and tag of every tracker.
+cycle. ``wt_alloc_id`` and ``wt_alloc_tag`` (with ``wt_alloc_valid``) and
+``rt_alloc_id`` and ``rt_alloc_tag`` (with ``rt_alloc_valid``) give the ID and
+tag of each allocation, which the trackers keep for their error reports. The
+table's ``wt_id_flat``, ``wt_tag_flat``, ``rt_id_flat`` and ``rt_tag_flat``
+have no reader among the units.
 
 Write tracker and fabric port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1265,6 +1297,16 @@ grant acknowledgement goes out on ``ack``. From the fabric port it receives
 grants, retries and completions for write transactions on ``wrsp``, matched
 credit grants on ``wregrant`` (the request may now be sent again with
 ``allow_retry`` low) and grant data on ``wdat``.
+
+Each of these comes from one register of the fabric port, so the write
+tracker registers them again before they reach its entries. Every group of
+16 trackers has its own copy of the ``wrsp``, ``wregrant`` and ``wdat``
+control fields, loaded only for an answer to that group, and the timeout tick
+is registered with them. An entry therefore takes an answer one cycle after
+the port. The grant data itself is written into the grant data RAM in the
+port cycle, under ``data_expected``, which leaves out a tracker that takes
+another answer in that cycle. A device write retires two cycles after its
+COMPLETION reaches the write tracker.
 
 ``wt_commit`` pulses in the cycle a write leaves the granted state for the
 write-back path, with the line on ``wt_commit_line`` for the read tracker's
@@ -1319,8 +1361,21 @@ Errors and registers
 ~~~~~~~~~~~~~~~~~~~~
 
 The front end, write tracker, read tracker and fabric port each report at most
-one error per cycle on their ``err_*`` port, the trackers by index and the
-front end and fabric port by address. The register file drives the ``cfg_*``
+one error per cycle on their ``err_*`` port, with the fields that the log
+takes.
+
+============  =============  ===============================================
+Port          From           Fields
+============  =============  ===============================================
+``fe_err_*``  front end      valid, type, byte address, ID, tag
+``wt_err_*``  write tracker  valid, type, line, ID, tag, and ``wt_err_counts``
+                             with the number of errors of each type
+``rt_err_*``  read tracker   valid, type, line, ID, tag
+``fp_err_*``  fabric port    valid, type, line, and ``fp_err_count`` with the
+                             number of protocol errors
+============  =============  ===============================================
+
+The register file drives the ``cfg_*``
 configuration, ``int_mask``, ``int_clear`` and ``log_clear``, and reads back
 ``int_status``, the ``log_*`` fields, ``err_counts`` and ``link_up``. The
 error unit drives ``timeout_tick`` to both trackers.

@@ -1,12 +1,12 @@
 Verification plan
 =================
 
-We verify the bridge at two levels. Unit testbenches cover the three units
+We verify the bridge at two levels. Unit testbenches cover the four units
 whose rules are hardest to see from the ports: the ordering table, the write
-tracker and the snoop engine. One top-level testbench drives every build
-through the ports of ``iocb_top``, with expected values from a reference model
-written from the interface specification. Every test is a line of
-``dv/tests.list`` and runs under ``make test``.
+tracker, the snoop engine and the error unit. One top-level testbench drives
+every build through the ports of ``iocb_top``, with expected values from a
+reference model written from the interface specification. Every test is a
+line of ``dv/tests.list`` and runs under ``make test``.
 
 Environment
 -----------
@@ -39,10 +39,22 @@ Unit testbenches
   would. A read tracker stand-in returns the results of far atomics. The
   testbench checks requests, acknowledgements, write-back data and poison,
   ATOMIC messages, commit order, retire and ``wt_bdone``, and prints the
-  commit rate.
+  commit rate. Every error report must carry the line, ID and tag given to
+  its tracker at allocation (zero for a protocol error), and every error must
+  be counted.
 * Snoop engine (``dv/unit/snoop_engine``). Models of the write and read
   trackers and a reference engine check every decision, mark and response,
   and the answer bound, with and without response-channel stalls.
+* Error unit (``dv/unit/error_unit``). The testbench drives reports from the
+  front end, write tracker, read tracker and fabric port and checks the log,
+  counts, INT_STATUS and ``irq`` in every cycle against a model written from
+  the interface specification (sections Errors, Timeouts and Registers). The
+  directed test checks each source's address, ID and tag in the log, the
+  cycle in which they appear, two to four reports in one cycle, the first
+  error kept until a clear, a clear in the cycle of an error and in the cycle
+  after, INT_STATUS clears, ``irq``, saturation at 0xFFFF and the tick period,
+  including TIMEOUT 0 and a TIMEOUT lowered mid-period. The random test mixes
+  reports of every source with clears and mask changes.
 * Common blocks and RAMs (``dv/unit/common``, ``dv/unit/ram``). The FIFO, skid
   buffer, arbiter, picker and encoder run random traffic with backpressure,
   and the behavioral and ASAP7 RAM models run the same checks.
@@ -155,6 +167,10 @@ Tests
        COMPLETION, a result after three tick periods with no timeout, and
        ``wt_bdone`` with the mapped result and the read tracker of the R
        beat. The R beat after the B handshake is outside this unit.
+   * - error unit
+     - error_unit_directed_small, _full, error_unit_random_small, _full
+     - log fields of every source, several reports in one cycle, log and
+       INT_STATUS clears, counts with saturation, ``irq``, the timeout tick
    * - snoop engine
      - snoop_engine_directed_*, snoop_engine_random_*,
        snoop_engine_random_stall_*
