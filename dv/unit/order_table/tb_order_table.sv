@@ -99,6 +99,10 @@ module tb_order_table #(
   logic [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
   logic [READ_TRACKERS*ID_WIDTH-1:0] rt_id_flat;
   logic [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] rt_tag_flat;
+  logic [ID_WIDTH-1:0] wt_alloc_id;
+  logic [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
+  logic [ID_WIDTH-1:0] rt_alloc_id;
+  logic [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
 
   iocb_order_table #(
       .ADDR_WIDTH(ADDR_WIDTH),
@@ -182,7 +186,11 @@ module tb_order_table #(
       .wt_id_flat(wt_id_flat),
       .wt_tag_flat(wt_tag_flat),
       .rt_id_flat(rt_id_flat),
-      .rt_tag_flat(rt_tag_flat)
+      .rt_tag_flat(rt_tag_flat),
+      .wt_alloc_id(wt_alloc_id),
+      .wt_alloc_tag(wt_alloc_tag),
+      .rt_alloc_id(rt_alloc_id),
+      .rt_alloc_tag(rt_alloc_tag)
   );
 
   // TRAFFIC KNOBS
@@ -564,7 +572,8 @@ module tb_order_table #(
                 tracker_read[index] == null && wt_alloc_rt_index === rt_free_index &&
                 rt_alloc_wt_index === wt_free_index, "atomic without its read tracker");
     expect_true(rt_alloc_line === s_wline_line && rt_alloc_opcode === s_wline_opcode &&
-                rt_alloc_relaxed === 1'b1 && rt_alloc_rbidx === s_wline_rbidx,
+                rt_alloc_relaxed === 1'b1 && rt_alloc_rbidx === s_wline_rbidx &&
+                rt_alloc_id === s_wline_id && rt_alloc_tag === s_wline_tag,
                 "atomic read tracker fields differ from the line");
     read = new();
     read.serial = next_serial++;
@@ -603,7 +612,8 @@ module tb_order_table #(
                   s_wline_index === wt_free_index, "write allocation missing or on the wrong tracker");
       expect_true(wt_alloc_line === s_wline_line && wt_alloc_opcode === s_wline_opcode &&
                   wt_alloc_rtype === s_wline_rtype && wt_alloc_nosnoop === s_wline_nosnoop &&
-                  wt_alloc_poison === s_wline_poison && wt_alloc_bidx === s_wline_bidx,
+                  wt_alloc_poison === s_wline_poison && wt_alloc_bidx === s_wline_bidx &&
+                  wt_alloc_id === s_wline_id && wt_alloc_tag === s_wline_tag,
                   "write allocation fields differ from the line");
       expect_true(barriers_waiting.size() == 0, "write allocated ahead of an earlier barrier");
       write = new();
@@ -677,7 +687,8 @@ module tb_order_table #(
                 rt_alloc_rtype === read.source.rtype[IOCB_RTYPE_WIDTH-1:0] &&
                 rt_alloc_nosnoop === read.source.nosnoop && rt_alloc_relaxed === read.relaxed &&
                 rt_alloc_mask === line_mask(read.line) &&
-                rt_alloc_rbidx === read.source.buffer_index[R_INDEX_WIDTH-1:0],
+                rt_alloc_rbidx === read.source.buffer_index[R_INDEX_WIDTH-1:0] &&
+                rt_alloc_id === read.id[ID_WIDTH-1:0] && rt_alloc_tag === read.tag[IOCB_TAG_WIDTH-1:0],
                 "read allocation fields differ from the line");
     expect_true(rt_may_issue[index] === model.may_issue(read),
                 $sformatf("read tracker %0d may_issue %b in its allocation cycle, expected %b",
