@@ -1,5 +1,6 @@
 module iocb_formal_owner #(
     parameter ADDR_WIDTH = 10,  // 16 lines, enough for every pattern among 4 trackers
+    parameter ID_WIDTH = 2,
     parameter WRITE_TRACKERS = 4,
     parameter READ_TRACKERS = 4,
     parameter B_BURSTS = 4,
@@ -188,7 +189,9 @@ module iocb_formal_owner #(
   wire [IOCB_HOME_WIDTH-1:0] m_ack_home;
   wire err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
-  wire [WT_INDEX_WIDTH-1:0] err_index;
+  wire [LINE_ADDR_WIDTH-1:0] err_line;
+  wire [ID_WIDTH-1:0] err_id;
+  wire [IOCB_TAG_WIDTH-1:0] err_tag;
   wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
   wire [READ_TRACKERS-1:0] snp_mark;
   wire m_snprsp_valid;
@@ -236,6 +239,7 @@ module iocb_formal_owner #(
 
   iocb_write_tracker #(
       .ADDR_WIDTH(ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS),
       .B_BURSTS(B_BURSTS),
       .READ_TRACKERS(READ_TRACKERS)
@@ -253,6 +257,8 @@ module iocb_formal_owner #(
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
       .wt_alloc_rt_index(wt_alloc_rt_index),
+      .wt_alloc_id({ID_WIDTH{1'b0}}),
+      .wt_alloc_tag({IOCB_TAG_WIDTH{1'b0}}),
       .obuf_write_valid(obuf_write_valid),
       .obuf_write_index(obuf_write_index),
       .obuf_write_data(obuf_write_data),
@@ -329,7 +335,9 @@ module iocb_formal_owner #(
       .s_wdat_error(s_wdat_error),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_index(err_index),
+      .err_line(err_line),
+      .err_id(err_id),
+      .err_tag(err_tag),
       .err_counts(err_counts)
   );
 
