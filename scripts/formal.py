@@ -148,6 +148,10 @@ def run_fault(ident):
         write_result("fault_" + ident, "FAIL", "FAIL  fault %s: missing %s" % (ident, ", ".join(tools)))
         return
     _, sby, task, unit = proofs()[proof][:4]
+    # A row may name another task of the proof's sby file, a bounded run deep
+    # enough to show the counterexample that the proof's own task cannot.
+    if len(table[ident]) > 5 and table[ident][5]:
+        task = table[ident][5]
     tree = os.path.join(OUT, "faults", ident)
     shutil.rmtree(tree, ignore_errors=True)
     for folder in COPY_DIRS:

@@ -32,7 +32,8 @@ module iocb_formal_order_table #(
     s_rline_line,
     s_rline_mask,
     s_rline_stamp,
-    s_read_frontier,
+    frontier_start,
+    frontier_step,
     s_rline_rbidx,
     s_rline_hold,
     wt_free_valid,
@@ -82,7 +83,8 @@ module iocb_formal_order_table #(
   input wire [LINE_ADDR_WIDTH-1:0] s_rline_line;
   input wire [IOCB_LINE_BYTES-1:0] s_rline_mask;
   input wire [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;
-  input wire [IOCB_STAMP_WIDTH-1:0] s_read_frontier;
+  input wire [IOCB_STAMP_WIDTH-1:0] frontier_start;
+  input wire frontier_step;
   input wire [R_INDEX_WIDTH-1:0] s_rline_rbidx;
   input wire s_rline_hold;
   input wire wt_free_valid;
@@ -151,6 +153,53 @@ module iocb_formal_order_table #(
   wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
   wire [READ_TRACKERS*ID_WIDTH-1:0] rt_id_flat;
   wire [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] rt_tag_flat;
+
+  // STAMPS
+  // The frontier starts anywhere and moves by at most one per cycle. Reads
+  // arrive at or up to three above it and writes from two below it, as many
+  // ARs as the front end can hold ahead of the table, and each channel hands
+  // over its stamps in order.
+  localparam [IOCB_STAMP_WIDTH-1:0] STAMPS_AHEAD = 3;
+  localparam [IOCB_STAMP_WIDTH-1:0] WRITES_BELOW = 2;
+  reg [IOCB_STAMP_WIDTH-1:0] s_read_frontier;
+  reg [IOCB_STAMP_WIDTH-1:0] last_write_stamp;
+  reg [IOCB_STAMP_WIDTH-1:0] last_read_stamp;
+  wire [IOCB_STAMP_WIDTH-1:0] write_ahead;
+  wire [IOCB_STAMP_WIDTH-1:0] read_ahead;
+  wire [IOCB_STAMP_WIDTH-1:0] write_behind_last;
+  wire [IOCB_STAMP_WIDTH-1:0] read_behind_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_read_frontier <= frontier_start;
+      last_write_stamp <= frontier_start - 1'b1;
+      last_read_stamp <= frontier_start;
+    end else begin
+      s_read_frontier <= s_read_frontier + frontier_step;
+      if (wt_alloc_valid) begin
+        last_write_stamp <= s_wline_stamp;
+      end
+      if (s_rline_valid && s_rline_ready) begin
+        last_read_stamp <= s_rline_stamp;
+      end
+    end
+  end
+
+  assign write_ahead = s_wline_stamp - (s_read_frontier - WRITES_BELOW);
+  assign read_ahead = s_rline_stamp - s_read_frontier;
+  assign write_behind_last = s_wline_stamp - last_write_stamp;
+  assign read_behind_last = s_rline_stamp - last_read_stamp;
+
+  always @* begin
+    if (rst_n && s_wline_valid) begin
+      write_in_window : assume (write_ahead <= STAMPS_AHEAD + WRITES_BELOW);
+      write_in_order : assume (!write_behind_last[IOCB_STAMP_WIDTH-1]);
+    end
+    if (rst_n && s_rline_valid) begin
+      read_in_window : assume (read_ahead <= STAMPS_AHEAD);
+      read_in_order : assume (!read_behind_last[IOCB_STAMP_WIDTH-1]);
+    end
+  end
 
   // UNIT
   iocb_order_table #(

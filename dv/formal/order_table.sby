@@ -1,17 +1,35 @@
 [tasks]
-order
+order commit_files
+order_bmc commit_files aig
+readorder read_files aig
+readorder_deep read_files aig
 
 [options]
-mode bmc
-depth 11
+order: mode prove
+order: depth 3
+order_bmc: mode bmc
+order_bmc: depth 12
+readorder: mode bmc
+readorder: depth 6
+readorder_deep: mode bmc
+readorder_deep: depth 20
 timeout 600
+readorder_deep: timeout 7200
 
 [engines]
-abc bmc3
+order: smtbmc yices
+order_bmc: abc bmc3
+readorder: abc bmc3
+readorder_deep: abc bmc3
 
 [script]
-read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_commit_order_checker.sv iocb_formal_order_table_bind.sv
+commit_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_commit_order_checker.sv iocb_formal_order_lists.sv iocb_formal_order_table_bind.sv iocb_formal_order_lists_bind.sv
+read_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_read_order_checker.sv iocb_formal_order_table_bind.sv
 prep -top iocb_formal_order_table
+read_files: chformal -assert -remove c:*order_point_when_clear*
+aig: flatten
+aig: techmap t:$shiftx
+aig: setundef -anyseq
 
 [files]
 ../../rtl/include/iocb_defs.vh
@@ -20,6 +38,9 @@ prep -top iocb_formal_order_table
 ../../rtl/iocb_order_table_read_entry.v
 ../../rtl/iocb_order_table_rows.v
 ../assert/iocb_commit_order_checker.sv
+../assert/iocb_read_order_checker.sv
 iocb_formal_order_table.sv
 iocb_formal_order_table_bind.sv
+iocb_formal_order_lists_bind.sv
+iocb_formal_order_lists.sv
 iocb_formal_env.sv
