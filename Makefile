@@ -371,6 +371,14 @@ $(addprefix formal-proof-,$(FORMAL_PROOFS)): formal-proof-%:
 $(addprefix formal-fault-,$(FORMAL_FAULTS)): formal-fault-%:
 	@python3 scripts/formal.py fault $*
 
+# The deeper bounded read ordering proof runs outside CI. sby exits nonzero
+# on a failed, undecided or timed-out run.
+.PHONY: formal-deep-readorder
+formal-deep-readorder:
+	@mkdir -p $(BUILD_DIR)/formal
+	cd dv/formal && sby -f order_table.sby readorder_deep -d $(CURDIR)/$(BUILD_DIR)/formal/deep_readorder \
+		> $(CURDIR)/$(BUILD_DIR)/formal/deep_readorder.log
+
 # MODEL CHECKING
 model:
 	$(MAKE) -C model model

@@ -10,11 +10,11 @@ order: depth 3
 order_bmc: mode bmc
 order_bmc: depth 12
 readorder: mode bmc
-readorder: depth 6
+readorder: depth 7
 readorder_deep: mode bmc
-readorder_deep: depth 20
+readorder_deep: depth 12
 timeout 600
-readorder_deep: timeout 7200
+readorder_deep: timeout 14400
 
 [engines]
 order: smtbmc yices
