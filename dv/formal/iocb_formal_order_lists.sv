@@ -65,7 +65,7 @@ module iocb_order_lists_checker #(
   input wire [WRITE_TRACKERS-1:0] unlink_onehot;
 
   // LINK WINDOW
-  // A write is in the lists LINK_DELAY cycles after its wt_alloc.
+  // A write spends LINK_DELAY cycles in the link stage after its wt_alloc.
   reg [LINK_DELAY*WRITE_TRACKERS-1:0] linking_reg;
   reg [WRITE_TRACKERS-1:0] linking;
   wire [WRITE_TRACKERS-1:0] alloc_onehot;
