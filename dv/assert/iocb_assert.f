@@ -24,5 +24,6 @@ dv/assert/iocb_ownership_checker.sv
 dv/assert/iocb_commit_select_checker.sv
 dv/assert/iocb_commit_order_checker.sv
 dv/assert/iocb_read_order_checker.sv
+dv/assert/iocb_stamp_window_checker.sv
 dv/assert/iocb_bresp_checker.sv
 dv/assert/iocb_rbeat_checker.sv
