@@ -1332,7 +1332,13 @@ the same way.
      - a write without relaxed ordering may commit, or follow a committing
        write on its chain, only when no write allocated before it on its
        list is still live (``iocb_commit_order_checker``)
-     - abc bmc3, bounded, depth 11
+     - smtbmc yices, k-induction at depth 3, unbounded
+   * - readorder
+     - ``iocb_order_table``
+     - a read tracker is at its ordering point only when every write of its
+       list accepted before its AR has retired, a relaxed read or atomic is
+       at it in its ``rt_alloc`` cycle (``iocb_read_order_checker``)
+     - abc bmc3, bounded, depth 7 (depth 12 in ``make formal-deep-readorder``)
    * - bresp
      - ``iocb_resp_rob_bresp``
      - B answers only an accepted burst of its ID, each burst once, only
@@ -1358,19 +1364,63 @@ build, because they read memories of the RTL. The same file holds
 assumes. The holds proof removes the commit time rule of the port proof, so
 the commit proof does not rest on a rule that it shows itself.
 
-The ordering table proof did not close by induction or by abc pdr within
-its time, so it is a bounded proof. A k-induction run at depth 4 fails its
-induction step on ``commit_in_list_order``, because the list links, stamps
-and ageing of the table entries would need helper assertions that we have
-not written. By our count of the RTL registers, a
-normal write retires at the earliest eight cycles after its allocation when
-the home answers in the cycle after the request (the entry's ask state, the
-request register, the fabric port register, the home's answer, the inbound
-register, the grant state and the pick register). The first write can be
-allocated in the first cycle after reset, so its earliest retire is at step
-9, and depth 11 covers one full ownership round trip. The proof allows a
-retire from three cycles after the allocation, which is earlier than the
-RTL can do it.
+The ordering table's commit order closes by k-induction with helper
+assertions in ``dv/formal/iocb_formal_order_lists.sv``, which are bound only
+in the formal build because they read the list state of the write entries.
+They state the ID and ID-and-tag lists against the commit order checker's
+record of live writes and their order of allocation.
+
+* The record's order of allocation is a strict total order on the writes
+  that are live or whose unlink is pending.
+* A linked row is live in the record or is the row whose unlink is pending,
+  a live write is linked or was allocated in the cycle before, and its ID,
+  tag, IDO and relaxed bits match the record.
+* The pending unlink names at most one row, its index and valid bit agree
+  with the decoded row, and that row is linked and no longer live.
+* A write's predecessor on each list is linked, has the same key, was
+  allocated earlier and names the write as its successor, and a successor
+  names the write as its predecessor.
+* The tail bit of a linked write is set exactly when it has no successor,
+  each list key has at most one tail, every older linked write of the key
+  is the predecessor or older than it, and a write with a younger write of
+  its key has a successor.
+* The chain bit kept with a successor matches that successor's IDO and
+  relaxed bits.
+* The proof environment's live, allocated and retired records match those
+  of the checkers.
+
+The induction does not depend on stamps. The ``order_bmc`` task of the
+same file runs the commit order checker and the helpers as a bounded check
+with abc bmc3 to depth 12, and it is the run that the planted faults of this
+proof use, because a failing induction step alone is no counterexample.
+
+The read ordering proof is bounded. The read order checker records, when a
+read line transfers, the live writes of its list whose stamp is older or
+whose age bit is set, and the write allocated in the same cycle if its stamp
+is older. The set follows the read through the link stage to its
+``rt_alloc``, and a relaxed read or an atomic gets an empty set. A write
+tracker allocated again leaves every set. The check of the same checker that
+a read reaches its ordering point as soon as its writes have retired
+(``order_point_when_clear``) runs in simulation but is removed from the
+proof with ``chformal``, because it tripled the time per step.
+
+A k-induction run with helper assertions on the stamps and age bits of the
+linked writes and on the wait pointers of the read trackers and of the read
+in the link stage did not finish its induction step within 10 minutes at
+depth 3, with yices or boolector, so we keep a bounded proof. With abc bmc3
+a step past 6 takes minutes and grows quickly. Depth 7 (steps 0 to 6)
+covers reads allocated from step 2 behind writes allocated from step 1, the
+retire of a write that a read waits on from step 4, the step past its
+pending unlink in the next cycle and the ordering point after it. A write
+tracker can be allocated again at step 6 at the earliest, so the proof does
+not reach a read that waits on such a write. ``make formal-deep-readorder``
+runs the same checker to depth 12, which covers every write tracker
+allocated, retired and allocated again at the earliest the environment
+allows, with a read allocated after it. That run is outside CI and has not
+been run to completion (see Results).
+
+The planted faults of the read ordering proof run the deep task, which stops
+at the first failing step.
 
 The B proof closes by induction with helper assertions on the links of
 the table. The checker's record of which waiting burst was accepted before
@@ -1447,6 +1497,20 @@ assumptions encode H1 and H9 only.
   earlier than two cycles after its retire. Tags take four values, which is
   enough for every pattern of equal and different tags among four
   trackers, because the table only compares them.
+* Ordering table proof, stamps. The read frontier starts at any value and
+  moves up by at most one per cycle. A read line carries a stamp from the
+  frontier to three above it, and a write line a stamp from two below the
+  frontier to three above it, each channel in stamp order. This holds at the
+  ports because the front end holds at most four AR bursts that have not
+  handed over all of their lines (active, two queued, input), an AW carries
+  the number of the last AR accepted before it and is raised to one below
+  the frontier while it waits (one cycle after the frontier moves), and each
+  channel hands over its lines in order of acceptance.
+  ``iocb_stamp_window_checker`` asserts the same rules at ``iocb_top`` in
+  every top-level test, and ``top_random_small``, ``top_random_mid``,
+  ``top_smoke_small`` and the six ``top_sweep_*_small`` tests pass with
+  them. It is not bound in the ordering table's
+  unit tests, whose stimulus moves the frontier by several ARs at once.
 * B proof. Each line of an accepted burst reports its done once, and the
   done of a barrier is counted as its single line.
 * R beat proof. A burst index is started again only after every R beat of
@@ -1533,6 +1597,18 @@ assertion. A fault whose proof still passes, or ends undecided, fails
      - rbeat
      - RLAST is also set on a beat that ends a line
      - ``last_matches_owed`` (a helper)
+   * - F40
+     - order
+     - the predecessor of a leaving tail does not become the tail
+     - ``tail_last`` (a helper)
+   * - F41
+     - readorder
+     - a read steps its wait pointer on every unlink
+     - ``order_point_after_writes``
+   * - F42
+     - readorder
+     - every read counts as relaxed after its allocation cycle
+     - ``order_point_after_writes``
 
 Results
 ~~~~~~~
@@ -1548,13 +1624,21 @@ credits         pass    unbounded   23 s
 snoops          pass    unbounded   325 s
 holds           pass    unbounded   43 s
 commit          pass    unbounded   123 s
-order           pass    depth 11    405 s
+order           pass    unbounded   363 s
 bresp           pass    unbounded   49 s
 rbeat           pass    unbounded   161 s
+readorder       pass    depth 7     182 s
 ==============  ======  ==========  ======
 
 All fifteen planted faults were caught, each by the assertion named in its
-row, in 7 s to 54 s.
+row, in 7 s to 54 s. The order and readorder rows and faults F08 and F40 to
+F42 come from a later run of ``make formal-proof-order``,
+``make formal-proof-readorder`` and ``make formal-fault-<id>`` alone, on the
+same loaded machine. The two proofs took 136 s and 93 s of processor time,
+and the four faults were caught in 31 s to 73 s of wall time (8 s to 27 s
+of processor time). ``make formal-deep-readorder`` was started and stopped
+before completion. Steps 0 to 6 took 100 s and step 7 had not finished
+after a further 9 minutes, so we expect the run to take hours.
 
 ``iocb_ownership_checker`` states the rest of exclusive ownership on the
 whole write tracker: a granted write is busy, a write-back leaves only after

@@ -176,7 +176,7 @@ handshake of the test.
 | RTL branch points hit | at least 90% | 99.2% (776 of 782) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 7 of 7 pass, every planted fault caught | `make formal` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 7 of 7 pass with all 15 planted faults caught in the last full run; order (now unbounded) and the new readorder pass, and F08 and F40 to F42 are caught, in their own targets | `make formal`, `make formal-proof-order`, `make formal-proof-readorder`, `make formal-fault-<id>` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
 credit conservation with the 24-cycle snoop answer bound and the oldest-first
@@ -184,9 +184,10 @@ answer of parked snoops, one hold per write, commit selection (a write
 commits only while granted, is never released while it may commit, and
 commits within a stated bound), the B order and count of the B table, and
 the R beats of a burst (each beat of a started burst with its ID, RLAST on
-exactly beat AxLEN + 1) are proved without a bound by k-induction. Commit
-order in the ordering table is proved to depth 11, which covers one
-ownership round trip with the home answering at its earliest.
+exactly beat AxLEN + 1) and commit order in the ordering table are proved
+without a bound by k-induction. The read ordering point (a read reaches it
+only after every older write of its list has retired, and a relaxed read at
+once) is a bounded proof at depth 7, with a depth-12 run outside CI.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
@@ -302,16 +303,17 @@ reading, or a point that is not met. No test of `make test` fails and
   of the eleven units. Five other files have 580 to 770 lines, but none has
   more than about 380 lines of statements and instances once its port list
   and declarations are left out, so they are not split further.
-- Formal reach. The ordering table proof is bounded at depth 11, because the
-  invariants on its list links, stamps and ageing that induction needs are
-  not written. The read ordering point, the retire of every allocated
-  tracker exactly once and the write-back half of exclusive ownership are
-  checked in simulation only. The port proof assumes that a held write
-  commits within 12 cycles, which the commit proof shows only while the
-  reserved write-back path is free. The slot-order wait that the old snoop
-  engine allowed (a parked snoop answered after 24 cycles) was found by a
-  deeper bounded proof and is reproduced by a unit test, not a top-level
-  test.
+- Formal reach. The read ordering proof is bounded at depth 7 in CI, which
+  does not reach a write tracker allocated again, because induction with our
+  helper assertions did not finish and each bounded step past 6 takes
+  minutes. The depth-12 run (`make formal-deep-readorder`) has not been run
+  to completion. The retire of every allocated tracker exactly once and the
+  write-back half of exclusive ownership are checked in simulation only. The
+  port proof assumes that a held write commits within 12 cycles, which the
+  commit proof shows only while the reserved write-back path is free. The
+  slot-order wait that the old snoop engine allowed (a parked snoop answered
+  after 24 cycles) was found by a deeper bounded proof and is reproduced by
+  a unit test, not a top-level test.
 - A device access gets its turn two cycles after it is allocated into an
   idle queue, and a device write issues one cycle later again, because the
   write tracker registers its turn once more. No target covers device
