@@ -493,6 +493,9 @@ endmodule
 // ownership proof to the tracker states, the request register and the
 // write-back pipeline. Every committed write has exactly one write-back in
 // the read stage or in one of the two output queues until the port takes it.
+// The home model records an answer when the port delivers it, and the tracker
+// acts on it a cycle later from the write tracker's answer registers, so an
+// answer waiting there counts as taken.
 module iocb_owner_state_checker #(
     parameter WRITE_TRACKERS = 4,
     parameter QUEUE_DEPTH = 3,
@@ -526,6 +529,13 @@ module iocb_owner_state_checker #(
     wreq_index,
     wreq_opcode,
     wreq_allow_retry,
+    answer_rsp_valid,
+    answer_rsp_lane,
+    answer_rsp_opcode,
+    answer_dat_valid,
+    answer_dat_lane,
+    answer_regrant_valid,
+    answer_regrant_lane,
     stage_valid,
     stage_issue,
     stage_reserved,
@@ -559,6 +569,9 @@ module iocb_owner_state_checker #(
   localparam COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
   localparam POINTER_WIDTH = $clog2(QUEUE_DEPTH);
   localparam SLOT_WIDTH = WT_INDEX_WIDTH + 1 + IOCB_OPCODE_WIDTH;  // index, device, atomic
+  localparam ANSWER_LANES = (WRITE_TRACKERS < 16) ? WRITE_TRACKERS : 16;  // as in the write tracker
+  localparam ANSWER_GROUPS = (WRITE_TRACKERS + ANSWER_LANES - 1) / ANSWER_LANES;
+  localparam LANE_WIDTH = $clog2(ANSWER_LANES);
   localparam [STATE_WIDTH-1:0] STATE_FREE = 4'd0;
   localparam [STATE_WIDTH-1:0] STATE_FILL = 4'd1;
   localparam [STATE_WIDTH-1:0] STATE_ASK = 4'd2;
@@ -601,6 +614,13 @@ module iocb_owner_state_checker #(
   input wire [WT_INDEX_WIDTH-1:0] wreq_index;
   input wire [IOCB_FAB_OPCODE_WIDTH-1:0] wreq_opcode;
   input wire wreq_allow_retry;
+  input wire [ANSWER_GROUPS-1:0] answer_rsp_valid;
+  input wire [ANSWER_GROUPS*LANE_WIDTH-1:0] answer_rsp_lane;
+  input wire [ANSWER_GROUPS*IOCB_FAB_OPCODE_WIDTH-1:0] answer_rsp_opcode;
+  input wire [ANSWER_GROUPS-1:0] answer_dat_valid;
+  input wire [ANSWER_GROUPS*LANE_WIDTH-1:0] answer_dat_lane;
+  input wire [ANSWER_GROUPS-1:0] answer_regrant_valid;
+  input wire [ANSWER_GROUPS*LANE_WIDTH-1:0] answer_regrant_lane;
   input wire stage_valid;
   input wire stage_issue;
   input wire stage_reserved;
@@ -713,7 +733,17 @@ module iocb_owner_state_checker #(
   generate
     for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_tracker
       localparam [WT_INDEX_WIDTH-1:0] INDEX = tracker;
+      localparam integer GROUP = tracker / ANSWER_LANES;
+      localparam integer LANE_NUMBER = tracker % ANSWER_LANES;
+      localparam [LANE_WIDTH-1:0] LANE = LANE_NUMBER[LANE_WIDTH-1:0];
       wire [STATE_WIDTH-1:0] state;
+      wire rsp_waiting;  // answers in the answer registers, taken next cycle
+      wire grant_waiting;
+      wire retry_waiting;
+      wire completion_waiting;
+      wire data_waiting;
+      wire regrant_waiting;
+      wire request_here;
       wire in_stage;
       wire atomic_write;
       wire [2:0] own_queued;  // ownership write-backs of this tracker in the pipeline
@@ -727,6 +757,17 @@ module iocb_owner_state_checker #(
       integer entry;
 
       assign state = state_flat[tracker*STATE_WIDTH+:STATE_WIDTH];
+      assign rsp_waiting = answer_rsp_valid[GROUP] && answer_rsp_lane[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE;
+      assign grant_waiting = rsp_waiting &&
+          answer_rsp_opcode[GROUP*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH] == IOCB_RSP_GRANT;
+      assign retry_waiting = rsp_waiting &&
+          answer_rsp_opcode[GROUP*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH] == IOCB_RSP_RETRY;
+      assign completion_waiting = rsp_waiting &&
+          answer_rsp_opcode[GROUP*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH] == IOCB_RSP_COMPLETION;
+      assign data_waiting = answer_dat_valid[GROUP] && answer_dat_lane[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE;
+      assign regrant_waiting = answer_regrant_valid[GROUP] &&
+          answer_regrant_lane[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE;
+      assign request_here = wreq_valid && wreq_index == INDEX;
       assign in_stage = stage_valid && stage_onehot[tracker];
       assign atomic_write = atomic_flat[tracker*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH] != 0;
 
@@ -782,28 +823,44 @@ module iocb_owner_state_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) write_back_owed[tracker] == write_back_pending[tracker]);
       owned_is_granted_or_pending :
       assert property (@(posedge clk) disable iff (!rst_n)
-          owned[tracker] == (state == STATE_GRANTED || write_back_pending[tracker]) &&
-          holding[tracker] == owned[tracker]);
+          owned[tracker] == (state == STATE_GRANTED || write_back_pending[tracker] || grant_waiting ||
+          data_waiting) && holding[tracker] == owned[tracker]);
       pending_in_drain :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(write_back_pending[tracker] && state != STATE_DRAIN));
       filling_is_fill :
       assert property (@(posedge clk) disable iff (!rst_n) filling[tracker] == (state == STATE_FILL));
       retried_is_retried :
-      assert property (@(posedge clk) disable iff (!rst_n) retried[tracker] == (state == STATE_RETRIED));
+      assert property (@(posedge clk) disable iff (!rst_n)
+          retried[tracker] == ((state == STATE_RETRIED && !regrant_waiting) || retry_waiting));
+
+      // ANSWER REGISTERS
+      answer_in_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !((grant_waiting || retry_waiting || data_waiting) && (state != STATE_SENT || request_here)));
+      answer_kind :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(rsp_waiting && data_waiting) && !(grant_waiting && sent_own_data[tracker]) &&
+          !(data_waiting && !sent_own_data[tracker]) && !(retry_waiting && !sent_allow_retry[tracker]) &&
+          !(rsp_waiting && !grant_waiting && !retry_waiting && !completion_waiting));
+      completion_in_device_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(completion_waiting && !(state == STATE_DEVICE_SENT && launched[tracker])));
+      regrant_in_retried :
+      assert property (@(posedge clk) disable iff (!rst_n) !(regrant_waiting && state != STATE_RETRIED));
 
       // REQUESTS
       asked_is_sent :
       assert property (@(posedge clk) disable iff (!rst_n)
-          asked[tracker] == (state == STATE_SENT && !(wreq_valid && wreq_index == INDEX)));
+          asked[tracker] == (state == STATE_SENT && !request_here && !rsp_waiting && !data_waiting));
       asked_kind :
       assert property (@(posedge clk) disable iff (!rst_n) !(asked[tracker] &&
           (asked_data[tracker] != sent_own_data[tracker] || asked_retry[tracker] != sent_allow_retry[tracker])));
       request_register :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(wreq_valid && wreq_index == INDEX && state != STATE_SENT));
+          !(request_here && state != STATE_SENT));
       request_register_kind :
-      assert property (@(posedge clk) disable iff (!rst_n) !(wreq_valid && wreq_index == INDEX &&
+      assert property (@(posedge clk) disable iff (!rst_n) !(request_here &&
           ((wreq_opcode == IOCB_REQ_OWN_DATA) != sent_own_data[tracker] ||
            wreq_allow_retry != sent_allow_retry[tracker])));
 
@@ -812,7 +869,7 @@ module iocb_owner_state_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) own_sum == {2'b00, write_back_pending[tracker]});
       issue_queued_or_sent :
       assert property (@(posedge clk) disable iff (!rst_n)
-          issue_sum + device_sent[tracker] + atomic_sent[tracker] ==
+          issue_sum + device_sent[tracker] + atomic_sent[tracker] + completion_waiting ==
           {2'b00, state == STATE_DEVICE_SENT || state == STATE_ATOMIC_SENT});
       device_sent_state :
       assert property (@(posedge clk) disable iff (!rst_n)
