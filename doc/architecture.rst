@@ -75,8 +75,8 @@ stage that is busy stalls the earlier ones through its ready.
 Path                   Stages  Steps
 =====================  ======  ================================================
 allocation             3       front end queue head (map lookup, checks,
-                               first line), ordering table transfer (compare
-                               against the table and the bypass), link
+                               first line, key copies), ordering table
+                               transfer (compare of the key copies), link
 read issue             4       AR handshake in cycle 0, line operation in
                                cycle 1, ``rt_alloc`` in cycle 2, request
                                register in cycle 3, ``m_fab_rreq_valid`` in
@@ -129,31 +129,171 @@ dropped. The measured idle path is one cycle from AR handshake to line
 operation, and the full build hands over 64 write and 64 read lines in 66
 cycles.
 
-The ordering table compares a new line in the transfer cycle and links it in
-the next. A write takes ``wt_free_index`` and pulses ``wt_alloc`` in the
-transfer cycle, because the write free list pops every cycle. A read takes
-``rt_free_index`` in the link stage and pulses ``rt_alloc`` one cycle after
-the transfer. If the write that the compare found retires during the compare
-or the link, the new request goes behind that write's own predecessor.
-Masking the freed tracker alone is not enough when a relaxed tail retires
-while an older write is still live. Writes are held while a barrier is in the
-link stage, so ``bar_alloc`` and ``wt_alloc`` never pulse together. A device
-write is held while an older device read has not had its ``rt_alloc``, so the
-maintenance unit sees device allocations in acceptance order. The front end
-refuses atomics in device regions, so an atomic's ready leaves the device
-hold out. This keeps the stamp compare of a read line off the read
-allocation that an atomic makes in the transfer cycle.
+The ordering table takes a line operation in the stages below. No ready waits for
+a table search, and every signal that reaches all rows of a table leaves a
+register of that table.
 
-The table registers ``wt_retire`` and unlinks the write in the next cycle,
-which keeps the write tracker's commit choice out of the unlink select over
-every row. In that cycle the retired row is still linked. Every output that
-depends on it (``wt_may_request``, ``wt_may_commit``, the chain successors,
-``rt_may_issue`` and ``rt_order_point``) is taken from the row registers with
-the pending unlink applied, so the outputs show a retire in the next cycle as
-before and the commit chain runs at one write per cycle. A write link or read
-link that finds the pending row steps to its predecessor. The decoded retire
-index (``unlink_onehot_reg``) selects the row for the unlink and marks the
-leaving row in its own entry.
+=====  ==========================  ===============================================
+Stage  Cycle (idle read)           Work
+=====  ==========================  ===============================================
+K      AR handshake (0)            Each splitter loads its line register. In the
+                                   same edge the ordering table loads its key
+                                   copies from the splitter's next-line outputs
+                                   (``m_wkey_*``, ``m_rkey_*``).
+T      line operation (1)          Transfer. Ready comes from registers. Every
+                                   write row compares the key copies and writes
+                                   its hit registers. A write takes
+                                   ``wt_free_index`` and pulses ``wt_alloc``.
+L      link (2)                    The hits are qualified by the registered take,
+                                   reduced, bypassed and stepped past the pending
+                                   unlink. A write is linked into its row. A read,
+                                   or an atomic taken in T, pulses ``rt_alloc``
+                                   with ``rt_alloc_may_issue`` and
+                                   ``rt_alloc_order_point``.
+A      read entry (3)              The table's read entry and the read tracker's
+                                   entry are written from per-group copies of the
+                                   allocation.
+=====  ==========================  ===============================================
+
+The read request register is loaded from ``rt_alloc`` in L, so an idle read
+still has ``m_fab_rreq_valid`` in cycle 4. The compare overlaps the splitter's
+line register rather than following it, because a key register behind the
+transfer would add a cycle to every read.
+
+Registers
+^^^^^^^^^
+
+==============================  =========  ==========================================
+Register                        Copies     Holds
+==============================  =========  ==========================================
+``wkey_*_reg``, ``rkey_*_reg``  one per    ID, tag, line (and the read's ID-based
+                                16 rows    ordering bit and stamp) of the line each
+                                           splitter offers in this cycle
+``wkey_class_reg``              one        barrier, atomic and device bits of the
+                                           offered write, for the ready
+``frontier_reg``                one per    the read frontier of the previous cycle
+                                16 rows
+``write_hit_reg`` and read      per row    raw compare of the key copies with the
+hit registers                              row, unqualified
+``bypass_*_reg``                one        key compares against the write in L and
+                                           between the two offered lines
+``link_write_*_reg``            one        the write taken in T, with its take bit
+``read_link_*_reg``             one        the read taken in T, with its take bit
+``unlink_index_reg``            one per    the write retired in the previous cycle,
+                                16 rows    also as ``unlink_onehot_reg``
+``read_alloc_*_reg``            one per    the read allocated in the previous cycle
+                                16 rows    (index, pointers, ID, tag, bits)
+``free_index_reg``              one per    read free-list head of the previous cycle
+                                16 rows
+eligibility registers           per row    ``wt_may_request``, ``wt_may_commit``,
+                                           chain, ``rt_may_issue``,
+                                           ``rt_order_point``
+==============================  =========  ==========================================
+
+The key copies follow the splitter's line register at every edge, so they
+always hold the fields of the offered line, whether it is taken or not. A row
+compares them in every cycle, and its hit register is qualified in L by the
+registered take. The compare cone is key copy, comparator and hit register.
+
+Transfer
+^^^^^^^^
+
+``s_rline_ready`` is ``rt_free_valid`` and the front end's read hold, and it is
+low while the read link stage keeps a read for another cycle (see Atomics
+below). ``s_wline_ready`` depends on the class bits of the key copy:
+
+* a normal write needs ``wt_free_valid``, no barrier in L and no device hold,
+* a barrier needs only that the barrier in L (if any) leaves in this cycle,
+* an atomic needs a free write and read tracker, no barrier, read or atomic in
+  L and no write hold from the front end.
+
+All of these are registers of the table, of the tracker free lists or of the
+front end's hold logic, from the previous cycle. A write takes
+``wt_free_index`` and pulses ``wt_alloc`` (with ``wt_alloc_id`` and
+``wt_alloc_tag``) in T, because the write free list pops every cycle and the
+front end routes the line's W beats by ``s_wline_index``.
+
+Link
+^^^^
+
+The write hits give, per list (ID, ID and tag, line), the tail that the new
+write goes behind. Two bypasses stand in for writes that are not yet rows:
+
+* the write in L during T was linked at the end of T, so it is the new write's
+  predecessor when its key matched that write in T,
+* a read taken in the same cycle as a write takes that write as its wait or
+  line pointer when the keys match and the write's stamp is lower.
+
+If the answer is the write whose unlink is pending in L, the link steps to
+that write's predecessor. The new row is written at the end of L, and the row
+behind it gets its successor at the same edge. A read answers with the
+youngest write older than it on its wait list and on its line list, stepped
+the same way, and pulses ``rt_alloc`` if a read tracker is free. Without one it
+stays in L and steps its pointers past every unlink until it leaves.
+
+``rt_alloc_may_issue`` and ``rt_alloc_order_point`` go with the allocation.
+The read tracker loads its request register from them and keeps
+per-group copies of the allocation, from which its entry and the table's read
+entry are written in A. The read entry steps its pointers past the unlink that
+is pending in A.
+
+Retire and unlink
+^^^^^^^^^^^^^^^^^
+
+``wt_retire`` is registered with its index copied per 16 rows and decoded
+once. The rows unlink the write one cycle after the retire. The eligibility
+registers are loaded from the next state of each row, so a retire in cycle
+``c`` shows in ``wt_may_request``, ``wt_may_commit``, ``rt_may_issue`` and
+``rt_order_point`` in cycle ``c + 2``, one cycle later than a link. The commit
+chain does not wait for that. A write that is neither relaxed nor behind
+another write on its wait list keeps its chain successor on that list valid
+whatever its predecessors, because it can only commit once all of them have
+committed. Writes chain on the other list only while they have no
+predecessor there. So a chain of one stream commits one write per cycle.
+
+A retire of the write that a new line finds meets the line in one of these
+stages:
+
+* retired before T - 1: the row is already gone in the compare,
+* retired in T - 1: the row is unlinked at the end of T, and in L the hit row
+  answers with its own predecessor, which it keeps after the unlink,
+* retired in T: the unlink is pending in L and the link steps past it,
+* retired in L: the new row is written behind the retiring write and is
+  unlinked from it in the next cycle like any other successor, because the
+  link wins over the leaving successor in the row behind.
+
+Barriers, device order and atomics
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A barrier is taken even with no free write tracker and waits in L until the
+last write allocated before it shows on ``wt_busy`` and a barrier entry is
+free. Writes are held while a barrier is in L, also in the cycle it leaves,
+so ``bar_alloc`` and ``wt_alloc`` never pulse together. A barrier in L is not
+a bypass candidate.
+
+A device write is held while the read link stage holds a device read, so the
+maintenance unit sees device allocations in acceptance order. An older device
+read is never offered in the same cycle as a device write, because the front
+end hands over a device burst only after every older burst of the other
+channel has handed over its lines. The hold therefore needs no read handshake
+of the same cycle, and a bound assertion checks the pairing.
+
+An atomic is taken in T with ``wt_alloc_rt_index`` set to the read free-list
+head, and pulses ``rt_alloc`` from the write link registers in L with
+``rt_alloc_wt_index``, may issue and ordering point set. Its ready requires
+that nothing pops the read free list in T, so the head is the same in L. A
+read taken in the atomic's T waits one cycle in the read link stage and keeps
+stepping, and ``s_rline_ready`` is low in that cycle. The front end's holds
+keep atomics and read bursts from starving each other as before.
+
+Reset
+^^^^^
+
+Every valid, take, hit, pending and eligibility register is reset. The key
+copies and the link fields are not, because every use is qualified by a reset
+take. A reset in mid-traffic drops whatever is in K, T, L and A together with
+the trackers and the front end, and the first line after reset is compared
+against an empty table.
 
 Every write and read entry is one module. An entry gets its own index on a
 port tied at the instance, and the table decodes the link, predecessor,
@@ -163,18 +303,14 @@ Stamps count AR bursts only. An AR carries its own number, and an AW carries
 the number of the last AR accepted before it, so a write is older than a read
 exactly when its stamp is lower. The front end reports the read frontier, the
 stamp of the oldest AR that has not handed over all of its lines (or of the
-next AR when none is pending). The frontier moves by at most one per cycle.
-Every write stamp in the ordering table carries an age bit that is set once
-the frontier has passed the stamp, and from then on the write is older than
-every read still to come. AW stamps waiting in the front end are raised to one
-below the frontier instead. So every stamp that is compared lies within a few
-ARs of the frontier, and the modulo compare is exact however many bursts pass
-while a write waits, including bursts that complete locally.
-
-Each splitter sends ``m_line_stamp`` from a copy of its stamp register. The
-ordering table compares the stamp in every entry, and the copy keeps that load
-off the register that feeds the read frontier and the raise of waiting AW
-stamps.
+next AR when none is pending). The frontier moves by at most one per cycle,
+and the table uses it one cycle late, which only sets age bits one cycle
+later. Every write stamp in the ordering table carries an age bit that is set
+once the frontier has passed the stamp, and from then on the write is older
+than every read still to come. AW stamps waiting in the front end are raised
+to one below the frontier instead. So every stamp that is compared lies
+within a few ARs of the frontier, and the modulo compare is exact however
+many bursts pass while a write waits, including bursts that complete locally.
 
 Commit
 ~~~~~~
