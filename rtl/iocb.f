@@ -22,6 +22,7 @@ rtl/iocb_fabric_port_retry.v
 rtl/iocb_maint_atomic.v
 rtl/iocb_order_table.v
 rtl/iocb_order_table_read_entry.v
+rtl/iocb_order_table_reads.v
 rtl/iocb_order_table_rows.v
 rtl/iocb_order_table_write_entry.v
 rtl/iocb_read_tracker.v

@@ -54,6 +54,19 @@ module iocb_axi_front #(
     aw_map_type,
     ar_map_addr,
     ar_map_type,
+    m_wkey_load,
+    m_wkey_id,
+    m_wkey_tag,
+    m_wkey_line,
+    m_wkey_opcode,
+    m_wkey_rtype,
+    m_wkey_stamp,
+    m_rkey_load,
+    m_rkey_id,
+    m_rkey_tag,
+    m_rkey_ido,
+    m_rkey_line,
+    m_rkey_stamp,
     m_wline_valid,
     m_wline_ready,
     m_wline_id,
@@ -188,6 +201,19 @@ module iocb_axi_front #(
   input wire [IOCB_RTYPE_WIDTH-1:0] aw_map_type;
   output wire [ADDR_WIDTH-1:0] ar_map_addr;
   input wire [IOCB_RTYPE_WIDTH-1:0] ar_map_type;
+  output wire m_wkey_load;  // next offered lines, for the ordering table's key copies
+  output wire [ID_WIDTH-1:0] m_wkey_id;
+  output wire [IOCB_TAG_WIDTH-1:0] m_wkey_tag;
+  output wire [LINE_ADDR_WIDTH-1:0] m_wkey_line;
+  output wire [IOCB_OPCODE_WIDTH-1:0] m_wkey_opcode;
+  output wire [IOCB_RTYPE_WIDTH-1:0] m_wkey_rtype;
+  output wire [IOCB_STAMP_WIDTH-1:0] m_wkey_stamp;
+  output wire m_rkey_load;
+  output wire [ID_WIDTH-1:0] m_rkey_id;
+  output wire [IOCB_TAG_WIDTH-1:0] m_rkey_tag;
+  output wire m_rkey_ido;
+  output wire [LINE_ADDR_WIDTH-1:0] m_rkey_line;
+  output wire [IOCB_STAMP_WIDTH-1:0] m_rkey_stamp;
   output wire m_wline_valid;
   input wire m_wline_ready;
   output wire [ID_WIDTH-1:0] m_wline_id;
@@ -382,6 +408,9 @@ module iocb_axi_front #(
   wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_unused;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_line_span;
   wire aw_partial_unused;
+  wire aw_key_ido_unused;
+  wire [IOCB_OPCODE_WIDTH-1:0] ar_key_opcode_unused;
+  wire [IOCB_RTYPE_WIDTH-1:0] ar_key_rtype_unused;
   wire aw_rrecord_valid;
   wire aw_rrecord_ready;
   wire [LINE_COUNT_WIDTH-1:0] aw_rrecord_lines;
@@ -440,6 +469,14 @@ module iocb_axi_front #(
       .other_valid(ar_pending_valid),
       .other_id(ar_pending_id),
       .other_stamp(ar_pending_stamp),
+      .m_key_load(m_wkey_load),
+      .m_key_id(m_wkey_id),
+      .m_key_tag(m_wkey_tag),
+      .m_key_ido(aw_key_ido_unused),
+      .m_key_opcode(m_wkey_opcode),
+      .m_key_rtype(m_wkey_rtype),
+      .m_key_line(m_wkey_line),
+      .m_key_stamp(m_wkey_stamp),
       .m_line_valid(m_wline_valid),
       .m_line_ready(m_wline_ready),
       .m_line_id(m_wline_id),
@@ -531,6 +568,14 @@ module iocb_axi_front #(
       .other_valid(aw_pending_valid),
       .other_id(aw_pending_id),
       .other_stamp(aw_pending_stamp),
+      .m_key_load(m_rkey_load),
+      .m_key_id(m_rkey_id),
+      .m_key_tag(m_rkey_tag),
+      .m_key_ido(m_rkey_ido),
+      .m_key_opcode(ar_key_opcode_unused),
+      .m_key_rtype(ar_key_rtype_unused),
+      .m_key_line(m_rkey_line),
+      .m_key_stamp(m_rkey_stamp),
       .m_line_valid(m_rline_valid),
       .m_line_ready(m_rline_ready),
       .m_line_id(m_rline_id),

@@ -27,6 +27,14 @@ module iocb_axi_front_split #(
     other_valid,
     other_id,
     other_stamp,
+    m_key_load,
+    m_key_id,
+    m_key_tag,
+    m_key_ido,
+    m_key_opcode,
+    m_key_rtype,
+    m_key_line,
+    m_key_stamp,
     m_line_valid,
     m_line_ready,
     m_line_id,
@@ -125,6 +133,16 @@ module iocb_axi_front_split #(
   input wire [PENDING-1:0] other_valid;
   input wire [PENDING*ID_WIDTH-1:0] other_id;
   input wire [PENDING*IOCB_STAMP_WIDTH-1:0] other_stamp;
+
+  // NEXT LINE, FOR THE ORDERING TABLE'S KEY COPIES
+  output wire m_key_load;  // the line register takes a new line
+  output wire [ID_WIDTH-1:0] m_key_id;
+  output wire [IOCB_TAG_WIDTH-1:0] m_key_tag;
+  output wire m_key_ido;
+  output wire [IOCB_OPCODE_WIDTH-1:0] m_key_opcode;
+  output wire [IOCB_RTYPE_WIDTH-1:0] m_key_rtype;
+  output wire [LINE_ADDR_WIDTH-1:0] m_key_line;
+  output wire [IOCB_STAMP_WIDTH-1:0] m_key_stamp;  // every cycle
 
   // LINE OPERATIONS
   output wire m_line_valid;
@@ -699,6 +717,25 @@ module iocb_axi_front_split #(
                        slot0_reg[QUEUE_WIDTH-1-:ID_WIDTH], id_reg};
   assign pending_stamp = {s_stamp, slot1_reg[IOCB_STAMP_WIDTH-1:0],
                           slot0_reg[IOCB_STAMP_WIDTH-1:0], stamp_reg};
+
+  // KEY OUTPUTS
+  // The values the line register holds after this edge, so that the ordering
+  // table can compare the offered line from registers of its own.
+  wire [IOCB_AXUSER_WIDTH-1:0] key_user;
+  wire [PAGE_WIDTH-1:0] key_page;
+  wire [IOCB_STAMP_WIDTH-1:0] key_stamp;
+
+  assign key_user = load ? head_user : user_reg;
+  assign key_page = load ? head_addr[ADDR_WIDTH-1:IOCB_PAGE_OFFSET] : page;
+  assign key_stamp = load ? head_raised_stamp : raised(line_stamp_reg);
+  assign m_key_load = load || advance;
+  assign m_key_id = load ? head_id : id_reg;
+  assign m_key_tag = key_user[IOCB_AXUSER_TAG_LSB+:IOCB_TAG_WIDTH];
+  assign m_key_ido = key_user[IOCB_AXUSER_IDO_BIT];
+  assign m_key_opcode = key_user[IOCB_AXUSER_OPCODE_LSB+:IOCB_OPCODE_WIDTH];
+  assign m_key_rtype = load ? (is_barrier ? IOCB_RTYPE_COHERENT : map_type) : rtype_reg;
+  assign m_key_line = {key_page, line_next};
+  assign m_key_stamp = key_stamp;
 
   // OUTPUTS
   // The line of an atomic leaves a cycle after its R record, because the

@@ -1,4 +1,4 @@
-// Ordering table: allocation CAM, stream lists and commit eligibility.
+// Ordering table: allocation compare, stream lists and commit eligibility.
 module iocb_order_table #(
     parameter ADDR_WIDTH = 48,
     parameter ID_WIDTH = 8,
@@ -9,6 +9,19 @@ module iocb_order_table #(
 ) (
     clk,
     rst_n,
+    s_wkey_load,
+    s_wkey_id,
+    s_wkey_tag,
+    s_wkey_line,
+    s_wkey_opcode,
+    s_wkey_rtype,
+    s_wkey_stamp,
+    s_rkey_load,
+    s_rkey_id,
+    s_rkey_tag,
+    s_rkey_ido,
+    s_rkey_line,
+    s_rkey_stamp,
     s_wline_valid,
     s_wline_ready,
     s_wline_id,
@@ -51,6 +64,8 @@ module iocb_order_table #(
     wt_alloc_poison,
     wt_alloc_bidx,
     wt_alloc_rt_index,
+    wt_alloc_id,
+    wt_alloc_tag,
     bar_alloc_valid,
     bar_alloc_bidx,
     bar_bdone_valid,
@@ -66,6 +81,10 @@ module iocb_order_table #(
     rt_alloc_mask,
     rt_alloc_rbidx,
     rt_alloc_wt_index,
+    rt_alloc_id,
+    rt_alloc_tag,
+    rt_alloc_may_issue,
+    rt_alloc_order_point,
     wt_line_flat,
     wt_busy,
     wt_retire_valid,
@@ -76,7 +95,6 @@ module iocb_order_table #(
     wt_chain_valid,
     wt_chain_index_flat,
     rt_may_issue,
-    rt_may_issue_stored,
     rt_order_point,
     wt_id_flat,
     wt_tag_flat,
@@ -94,6 +112,19 @@ module iocb_order_table #(
 
   input wire clk;
   input wire rst_n;
+  input wire s_wkey_load;  // the write line register takes a new line
+  input wire [ID_WIDTH-1:0] s_wkey_id;
+  input wire [IOCB_TAG_WIDTH-1:0] s_wkey_tag;
+  input wire [LINE_ADDR_WIDTH-1:0] s_wkey_line;
+  input wire [IOCB_OPCODE_WIDTH-1:0] s_wkey_opcode;
+  input wire [IOCB_RTYPE_WIDTH-1:0] s_wkey_rtype;
+  input wire [IOCB_STAMP_WIDTH-1:0] s_wkey_stamp;  // next stamp, every cycle
+  input wire s_rkey_load;
+  input wire [ID_WIDTH-1:0] s_rkey_id;
+  input wire [IOCB_TAG_WIDTH-1:0] s_rkey_tag;
+  input wire s_rkey_ido;
+  input wire [LINE_ADDR_WIDTH-1:0] s_rkey_line;
+  input wire [IOCB_STAMP_WIDTH-1:0] s_rkey_stamp;
   input wire s_wline_valid;
   output wire s_wline_ready;
   input wire [ID_WIDTH-1:0] s_wline_id;
@@ -121,7 +152,9 @@ module iocb_order_table #(
   input wire [IOCB_RTYPE_WIDTH-1:0] s_rline_rtype;
   input wire [LINE_ADDR_WIDTH-1:0] s_rline_line;
   input wire [IOCB_LINE_BYTES-1:0] s_rline_mask;
-  input wire [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;  // compared through its key copy
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [IOCB_STAMP_WIDTH-1:0] s_read_frontier;  // no read still to come is older
   input wire [R_INDEX_WIDTH-1:0] s_rline_rbidx;
   input wire s_rline_hold;
@@ -136,6 +169,8 @@ module iocb_order_table #(
   output wire wt_alloc_poison;
   output wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
   output wire [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
+  output wire [ID_WIDTH-1:0] wt_alloc_id;
+  output wire [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
   output wire bar_alloc_valid;
   output wire [B_INDEX_WIDTH-1:0] bar_alloc_bidx;
   input wire bar_bdone_valid;
@@ -151,6 +186,10 @@ module iocb_order_table #(
   output wire [IOCB_LINE_BYTES-1:0] rt_alloc_mask;
   output wire [R_INDEX_WIDTH-1:0] rt_alloc_rbidx;
   output wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;
+  output wire [ID_WIDTH-1:0] rt_alloc_id;
+  output wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
+  output wire rt_alloc_may_issue;
+  output wire rt_alloc_order_point;
   input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
   input wire [WRITE_TRACKERS-1:0] wt_busy;
   input wire wt_retire_valid;
@@ -161,7 +200,6 @@ module iocb_order_table #(
   output wire [WRITE_TRACKERS-1:0] wt_chain_valid;
   output wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
   output wire [READ_TRACKERS-1:0] rt_may_issue;
-  output wire [READ_TRACKERS-1:0] rt_may_issue_stored;
   output wire [READ_TRACKERS-1:0] rt_order_point;
   output wire [WRITE_TRACKERS*ID_WIDTH-1:0] wt_id_flat;
   output wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
@@ -176,6 +214,8 @@ module iocb_order_table #(
   localparam LIST_STAMP_WIDTH = LISTS * IOCB_STAMP_WIDTH;
   localparam BARRIER_COUNT_WIDTH = $clog2(IOCB_BARRIERS + 1);
   localparam [BARRIER_COUNT_WIDTH-1:0] BARRIERS_FULL = IOCB_BARRIERS[BARRIER_COUNT_WIDTH-1:0];
+  localparam GROUP_ROWS = 16;
+  localparam WRITE_GROUPS = (WRITE_TRACKERS + GROUP_ROWS - 1) / GROUP_ROWS;
 
   function automatic stamp_older;
     input [IOCB_STAMP_WIDTH-1:0] first;
@@ -194,18 +234,69 @@ module iocb_order_table #(
     end
   endfunction
 
-  function automatic [READ_TRACKERS-1:0] read_decode;
-    input [RT_INDEX_WIDTH-1:0] index;
-    begin
-      read_decode = {{(READ_TRACKERS - 1) {1'b0}}, 1'b1} << index;
+  // KEY COPIES
+  // Each copy follows the splitter's line register, so it holds the offered
+  // line whether it is taken or not. A copy serves one group of rows.
+  reg [WRITE_GROUPS*ID_WIDTH-1:0] wkey_id_reg;
+  reg [WRITE_GROUPS*IOCB_TAG_WIDTH-1:0] wkey_tag_reg;
+  reg [WRITE_GROUPS*LINE_ADDR_WIDTH-1:0] wkey_line_reg;
+  reg [WRITE_GROUPS*ID_WIDTH-1:0] rkey_id_reg;
+  reg [WRITE_GROUPS*IOCB_TAG_WIDTH-1:0] rkey_tag_reg;
+  reg [WRITE_GROUPS-1:0] rkey_ido_reg;
+  reg [WRITE_GROUPS*LINE_ADDR_WIDTH-1:0] rkey_line_reg;
+  reg [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] rkey_stamp_reg;
+  reg [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] frontier_reg;
+  reg [WRITE_GROUPS-1:0] unlink_group_valid_reg;
+  reg [WRITE_GROUPS*WT_INDEX_WIDTH-1:0] unlink_group_index_reg;
+  reg [IOCB_OPCODE_WIDTH-1:0] wkey_opcode_reg;
+  reg [IOCB_RTYPE_WIDTH-1:0] wkey_rtype_reg;
+  reg [IOCB_STAMP_WIDTH-1:0] wkey_stamp_reg;
+
+  genvar group;
+
+  generate
+    for (group = 0; group < WRITE_GROUPS; group = group + 1) begin : g_key
+      always @(posedge clk) begin
+        if (s_wkey_load) begin
+          wkey_id_reg[group*ID_WIDTH+:ID_WIDTH] <= s_wkey_id;
+          wkey_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] <= s_wkey_tag;
+          wkey_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= s_wkey_line;
+        end
+        if (s_rkey_load) begin
+          rkey_id_reg[group*ID_WIDTH+:ID_WIDTH] <= s_rkey_id;
+          rkey_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] <= s_rkey_tag;
+          rkey_ido_reg[group] <= s_rkey_ido;
+          rkey_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= s_rkey_line;
+          rkey_stamp_reg[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] <= s_rkey_stamp;
+        end
+        frontier_reg[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] <= s_read_frontier;
+        if (wt_retire_valid) begin
+          unlink_group_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] <= wt_retire_index;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          unlink_group_valid_reg[group] <= 1'b0;
+        end else begin
+          unlink_group_valid_reg[group] <= wt_retire_valid;
+        end
+      end
     end
-  endfunction
+  endgenerate
+
+  always @(posedge clk) begin
+    if (s_wkey_load) begin
+      wkey_opcode_reg <= s_wkey_opcode;
+      wkey_rtype_reg  <= s_wkey_rtype;
+    end
+    wkey_stamp_reg <= s_wkey_stamp;
+  end
 
   // RETIRE REGISTER
   // A retire is unlinked in the next cycle, which keeps the write tracker's
-  // commit choice out of the unlink. The entries forward the pending unlink
-  // to their outputs, so eligibility still shows it one cycle after the
-  // retire.
+  // commit choice out of the unlink. The decoded index selects the leaving
+  // row for the unlink reduce and marks it in its own entry.
   reg unlink_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] unlink_index_reg;
   reg [WRITE_TRACKERS-1:0] unlink_onehot_reg;
@@ -227,6 +318,7 @@ module iocb_order_table #(
   // WRITE LINK STAGE
   reg link_write_valid_reg;
   reg link_write_barrier_reg;
+  reg link_write_atomic_reg;
   reg [WT_INDEX_WIDTH-1:0] link_write_index_reg;
   reg [ID_WIDTH-1:0] link_write_id_reg;
   reg [IOCB_TAG_WIDTH-1:0] link_write_tag_reg;
@@ -235,81 +327,65 @@ module iocb_order_table #(
   reg [LINE_ADDR_WIDTH-1:0] link_write_line_reg;
   reg [IOCB_STAMP_WIDTH-1:0] link_write_stamp_reg;
   reg [B_INDEX_WIDTH-1:0] link_write_bidx_reg;
+  reg [IOCB_OPCODE_WIDTH-1:0] link_write_opcode_reg;
+  reg [IOCB_RTYPE_WIDTH-1:0] link_write_rtype_reg;
+  reg link_write_nosnoop_reg;
+  reg [R_INDEX_WIDTH-1:0] link_write_rbidx_reg;
   reg write_pending_reg;  // last allocation not yet on wt_busy
   reg [WT_INDEX_WIDTH-1:0] write_last_index_reg;
   reg [BARRIER_COUNT_WIDTH-1:0] barrier_count_reg;  // allocated, no bdone yet
 
-  // READ LINK STAGE
-  reg read_link_valid_reg;
-  reg read_link_first_reg;  // compare results still to be collected
-  reg [ID_WIDTH-1:0] read_link_id_reg;
-  reg [IOCB_TAG_WIDTH-1:0] read_link_tag_reg;
-  reg read_link_relaxed_reg;
-  reg read_link_ido_reg;
-  reg read_link_nosnoop_reg;
-  reg [IOCB_OPCODE_WIDTH-1:0] read_link_opcode_reg;
-  reg [IOCB_RTYPE_WIDTH-1:0] read_link_rtype_reg;
-  reg [LINE_ADDR_WIDTH-1:0] read_link_line_reg;
-  reg [IOCB_LINE_BYTES-1:0] read_link_mask_reg;
-  reg [R_INDEX_WIDTH-1:0] read_link_rbidx_reg;
-  reg read_link_new_wait_reg;  // behind the write accepted with it
-  reg read_link_new_line_reg;
-  reg [WT_INDEX_WIDTH-1:0] read_link_new_index_reg;
-  reg held_wait_valid_reg;
-  reg [WT_INDEX_WIDTH-1:0] held_wait_index_reg;
-  reg held_line_valid_reg;
-  reg [WT_INDEX_WIDTH-1:0] held_line_index_reg;
+  // WRITE LINKED IN THE LAST CYCLE
+  reg [WT_INDEX_WIDTH-1:0] previous_write_index_reg;
+  reg [IOCB_STAMP_WIDTH-1:0] previous_write_stamp_reg;
+  reg previous_write_aged_reg;
 
   // TRANSFER
+  // Every ready comes from registers of the previous cycle. The class of the
+  // offered write is taken from its key copy.
+  wire read_link_valid;
+  wire read_link_device;
+  wire read_link_ido;
   wire write_is_barrier;
   wire write_is_device;
   wire write_is_atomic;
+  wire barrier_in_link;
+  wire barrier_waiting;
+  wire atomic_in_link;
+  wire device_hold;
   wire atomic_ready;
-  wire atomic_alloc;
-  wire read_is_device;
   wire read_take;
   wire write_take;
   wire write_alloc;
-  wire barrier_in_link;
-  wire barrier_waiting;
-  wire read_before_write;
-  wire device_hold;
 
-  assign write_is_barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
-  assign write_is_device = s_wline_rtype == IOCB_RTYPE_DEVICE;
-  assign write_is_atomic = iocb_is_atomic(s_wline_opcode);
-  assign read_is_device = s_rline_rtype == IOCB_RTYPE_DEVICE;
-  assign read_take = s_rline_valid && s_rline_ready;
+  assign write_is_barrier = wkey_opcode_reg == IOCB_AXOP_BARRIER;
+  assign write_is_device = wkey_rtype_reg == IOCB_RTYPE_DEVICE;
+  assign write_is_atomic = iocb_is_atomic(wkey_opcode_reg);
   assign barrier_in_link = link_write_valid_reg && link_write_barrier_reg;
   assign barrier_waiting = barrier_in_link &&
       (write_pending_reg || barrier_count_reg == BARRIERS_FULL);
+  assign atomic_in_link = link_write_valid_reg && link_write_atomic_reg;
 
-  // A write shares its stamp with the last read accepted before it.
-  assign read_before_write = !stamp_older(s_wline_stamp, s_rline_stamp);
-
-  // A device write is held while an older device read has not had its
-  // rt_alloc, because the maintenance unit orders device accesses by their
-  // allocation pulses and a write pulses one cycle earlier than a read.
-  assign device_hold = write_is_device && !write_is_barrier &&
-      ((read_link_valid_reg && read_link_rtype_reg == IOCB_RTYPE_DEVICE) ||
-       (read_take && read_is_device && read_before_write));
+  // A device write waits while a device read is in the link stage, because
+  // the maintenance unit orders device accesses by their allocation pulses.
+  // An older device read is never offered together with a device write, as
+  // the front end hands over a device burst only after the older bursts of
+  // the other channel.
+  assign device_hold = write_is_device && read_link_valid && read_link_device;
 
   // A write is also held in the cycle its barrier leaves, because the
-  // maintenance unit does not block a write allocated with the barrier.
-  // An atomic takes its read tracker in the transfer cycle, so it waits while
-  // a read in the link stage holds the read free list. The front end keeps it
-  // away from the middle of a read burst.
-  // The front end refuses atomics in device regions, so the device hold is
-  // left out of an atomic's ready. This keeps the read line's stamp compare
-  // off the read allocation.
-  assign atomic_ready = wt_free_valid && !barrier_in_link && rt_free_valid &&
-      !read_link_valid_reg && !s_wline_hold;
+  // maintenance unit does not block a write allocated with the barrier. An
+  // atomic takes the read free-list head in the link stage, so nothing may
+  // pop it in the transfer cycle. The front end refuses atomics in device
+  // regions.
+  assign atomic_ready = wt_free_valid && !barrier_in_link && !atomic_in_link && rt_free_valid &&
+      !read_link_valid && !s_wline_hold;
   assign s_wline_ready = write_is_barrier ? !barrier_waiting :
       write_is_atomic ? atomic_ready : (wt_free_valid && !barrier_in_link && !device_hold);
-  assign s_rline_ready = rt_free_valid && !s_rline_hold;
+  assign s_rline_ready = rt_free_valid && !s_rline_hold && !(read_link_valid && atomic_in_link);
   assign write_take = s_wline_valid && s_wline_ready;
   assign write_alloc = write_take && !write_is_barrier;
-  assign atomic_alloc = s_wline_valid && write_is_atomic && atomic_ready;
+  assign read_take = s_rline_valid && s_rline_ready;
   assign s_wline_index = wt_free_index;
 
   // WRITE ALLOCATION
@@ -322,47 +398,68 @@ module iocb_order_table #(
   assign wt_alloc_poison = s_wline_poison;
   assign wt_alloc_bidx = s_wline_bidx;
   assign wt_alloc_rt_index = rt_free_index;
+  assign wt_alloc_id = s_wline_id;
+  assign wt_alloc_tag = s_wline_tag;
 
-  // COMPARE BYPASSES
-  // The write in the link stage is not in the table yet, so the new line is
-  // compared with it directly. A read also sees the write accepted with it.
+  // BYPASS COMPARES
+  // The write in the link stage is not a row yet, and the read may be taken
+  // with an older write. Both compares use the key copies and are
+  // registered like the row hits.
+  reg [LISTS-1:0] write_bypass_reg;
+  reg read_bypass_wait_reg;
+  reg read_bypass_line_reg;
+  reg read_pair_wait_reg;
+  reg read_pair_line_reg;
+
   wire link_write_live;
-  wire [LISTS-1:0] write_bypass;
-  wire new_same_wait;
-  wire new_same_line;
-  wire new_older;
+  wire [ID_WIDTH-1:0] write_key_id;
+  wire [IOCB_TAG_WIDTH-1:0] write_key_tag;
+  wire [LINE_ADDR_WIDTH-1:0] write_key_line;
+  wire [ID_WIDTH-1:0] read_key_id;
+  wire [IOCB_TAG_WIDTH-1:0] read_key_tag;
+  wire read_key_ido;
+  wire [LINE_ADDR_WIDTH-1:0] read_key_line;
+  wire [IOCB_STAMP_WIDTH-1:0] read_key_stamp;
+  wire link_id_match;
   wire link_same_wait;
-  wire link_same_line;
-  wire link_older;
-  wire read_new_wait;
-  wire read_new_line;
-  wire read_bypass_wait;
-  wire read_bypass_line;
-  wire read_table_wait;
-  wire read_table_line;
+  wire pair_same_wait;
 
   assign link_write_live = link_write_valid_reg && !link_write_barrier_reg;
-  assign write_bypass[LIST_ID] = write_alloc && link_write_live && s_wline_id == link_write_id_reg;
-  assign write_bypass[LIST_TAG] = write_bypass[LIST_ID] && s_wline_tag == link_write_tag_reg;
-  assign write_bypass[LIST_LINE] = write_alloc && link_write_live &&
-      s_wline_line == link_write_line_reg;
+  assign write_key_id = wkey_id_reg[ID_WIDTH-1:0];
+  assign write_key_tag = wkey_tag_reg[IOCB_TAG_WIDTH-1:0];
+  assign write_key_line = wkey_line_reg[LINE_ADDR_WIDTH-1:0];
+  assign read_key_id = rkey_id_reg[ID_WIDTH-1:0];
+  assign read_key_tag = rkey_tag_reg[IOCB_TAG_WIDTH-1:0];
+  assign read_key_ido = rkey_ido_reg[0];
+  assign read_key_line = rkey_line_reg[LINE_ADDR_WIDTH-1:0];
+  assign read_key_stamp = rkey_stamp_reg[IOCB_STAMP_WIDTH-1:0];
+  assign link_id_match = write_key_id == link_write_id_reg;
+  assign link_same_wait = link_write_id_reg == read_key_id &&
+      (!read_key_ido || link_write_tag_reg == read_key_tag);
+  assign pair_same_wait = write_key_id == read_key_id &&
+      (!read_key_ido || write_key_tag == read_key_tag);
 
-  assign new_same_wait = s_wline_id == s_rline_id && (!s_rline_ido || s_wline_tag == s_rline_tag);
-  assign new_same_line = s_wline_line == s_rline_line;
-  assign new_older = stamp_older(s_wline_stamp, s_rline_stamp);
-  assign link_same_wait = link_write_id_reg == s_rline_id &&
-      (!s_rline_ido || link_write_tag_reg == s_rline_tag);
-  assign link_same_line = link_write_line_reg == s_rline_line;
-  assign link_older = stamp_older(link_write_stamp_reg, s_rline_stamp);
-
-  assign read_new_wait = read_take && write_alloc && new_same_wait && new_older;
-  assign read_new_line = read_take && write_alloc && new_same_line && new_older;
-  assign read_bypass_wait = read_take && !read_new_wait && link_write_live && link_same_wait &&
-      link_older;
-  assign read_bypass_line = read_take && !read_new_line && link_write_live && link_same_line &&
-      link_older;
-  assign read_table_wait = read_take && !read_new_wait && !read_bypass_wait;
-  assign read_table_line = read_take && !read_new_line && !read_bypass_line;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_bypass_reg <= {LISTS{1'b0}};
+      read_bypass_wait_reg <= 1'b0;
+      read_bypass_line_reg <= 1'b0;
+      read_pair_wait_reg <= 1'b0;
+      read_pair_line_reg <= 1'b0;
+    end else begin
+      write_bypass_reg[LIST_ID] <= link_write_live && link_id_match;
+      write_bypass_reg[LIST_TAG] <= link_write_live && link_id_match &&
+          write_key_tag == link_write_tag_reg;
+      write_bypass_reg[LIST_LINE] <= link_write_live && write_key_line == link_write_line_reg;
+      read_bypass_wait_reg <= link_write_live && link_same_wait &&
+          stamp_older(link_write_stamp_reg, read_key_stamp);
+      read_bypass_line_reg <= link_write_live && link_write_line_reg == read_key_line &&
+          stamp_older(link_write_stamp_reg, read_key_stamp);
+      read_pair_wait_reg <= pair_same_wait && stamp_older(wkey_stamp_reg, read_key_stamp);
+      read_pair_line_reg <= write_key_line == read_key_line &&
+          stamp_older(wkey_stamp_reg, read_key_stamp);
+    end
+  end
 
   // ROW REDUCTIONS
   // entry_live is read only by the bound checker.
@@ -442,6 +539,7 @@ module iocb_order_table #(
   );
 
   // WRITE LINK
+  // The write linked at the end of the transfer cycle wins over the table.
   // The predecessor found may be the write unlinked in this cycle, in which
   // case the new write goes behind that write's own predecessor.
   reg [LISTS-1:0] link_pred_valid;
@@ -452,13 +550,17 @@ module iocb_order_table #(
   integer link_list;
 
   always @* begin
-    link_pred_valid = write_found_valid;
+    link_pred_valid = write_found_valid | write_bypass_reg;
     link_pred_index = write_found_index;
     link_pred_stamp = write_found_stamp;
     link_pred_aged  = write_found_aged;
 
     for (link_list = 0; link_list < LISTS; link_list = link_list + 1) begin
-      if (write_found_valid[link_list] && unlink_valid_reg &&
+      if (write_bypass_reg[link_list]) begin
+        link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] = previous_write_index_reg;
+        link_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] = previous_write_stamp_reg;
+        link_pred_aged[link_list] = previous_write_aged_reg;
+      end else if (write_found_valid[link_list] && unlink_valid_reg &&
           write_found_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index_reg) begin
         link_pred_valid[link_list] = unlink_pred_valid[link_list];
         link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
@@ -474,59 +576,6 @@ module iocb_order_table #(
     link_chainable[LIST_LINE] = 1'b0;
   end
 
-  // READ LINK
-  wire found_wait_valid;
-  wire [WT_INDEX_WIDTH-1:0] found_wait_index;
-  wire found_line_valid;
-  wire [WT_INDEX_WIDTH-1:0] found_line_index;
-
-  assign found_wait_valid = read_link_first_reg ? read_link_new_wait_reg || any_wait_valid :
-      held_wait_valid_reg;
-  assign found_wait_index = read_link_first_reg ?
-      ({WT_INDEX_WIDTH{read_link_new_wait_reg}} & read_link_new_index_reg) | any_wait_index :
-      held_wait_index_reg;
-  assign found_line_valid = read_link_first_reg ? read_link_new_line_reg || any_line_valid :
-      held_line_valid_reg;
-  assign found_line_index = read_link_first_reg ?
-      ({WT_INDEX_WIDTH{read_link_new_line_reg}} & read_link_new_index_reg) | any_line_index :
-      held_line_index_reg;
-
-  wire wait_step;
-  wire line_step;
-  wire stepped_wait_valid;
-  wire [WT_INDEX_WIDTH-1:0] stepped_wait_index;
-  wire stepped_line_valid;
-  wire [WT_INDEX_WIDTH-1:0] stepped_line_index;
-  wire read_link_leave;
-
-  assign wait_step = found_wait_valid && unlink_valid_reg && found_wait_index == unlink_index_reg;
-  assign line_step = found_line_valid && unlink_valid_reg && found_line_index == unlink_index_reg;
-  assign stepped_wait_valid = wait_step ?
-      (read_link_ido_reg ? unlink_pred_valid[LIST_TAG] : unlink_pred_valid[LIST_ID]) :
-      found_wait_valid;
-  assign stepped_wait_index = wait_step ?
-      (read_link_ido_reg ?
-          unlink_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
-          unlink_pred_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]) :
-      found_wait_index;
-  assign stepped_line_valid = line_step ? unlink_pred_valid[LIST_LINE] : found_line_valid;
-  assign stepped_line_index = line_step ?
-      unlink_pred_index[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] : found_line_index;
-  assign read_link_leave = read_link_valid_reg && rt_free_valid;
-
-  // READ ALLOCATION
-  // An atomic and a read never allocate in one cycle.
-  assign rt_alloc_valid = read_link_leave || atomic_alloc;
-  assign rt_alloc_index = rt_free_index;
-  assign rt_alloc_line = atomic_alloc ? s_wline_line : read_link_line_reg;
-  assign rt_alloc_opcode = atomic_alloc ? s_wline_opcode : read_link_opcode_reg;
-  assign rt_alloc_rtype = atomic_alloc ? s_wline_rtype : read_link_rtype_reg;
-  assign rt_alloc_nosnoop = atomic_alloc ? s_wline_nosnoop : read_link_nosnoop_reg;
-  assign rt_alloc_relaxed = atomic_alloc || read_link_relaxed_reg;
-  assign rt_alloc_mask = atomic_alloc ? {IOCB_LINE_BYTES{1'b0}} : read_link_mask_reg;
-  assign rt_alloc_rbidx = atomic_alloc ? s_wline_rbidx : read_link_rbidx_reg;
-  assign rt_alloc_wt_index = wt_free_index;
-
   // BARRIER
   assign bar_alloc_valid = barrier_in_link && !barrier_waiting;
   assign bar_alloc_bidx = link_write_bidx_reg;
@@ -536,6 +585,7 @@ module iocb_order_table #(
     if (!rst_n) begin
       link_write_valid_reg <= 1'b0;
       link_write_barrier_reg <= 1'b0;
+      link_write_atomic_reg <= 1'b0;
       write_pending_reg <= 1'b0;
       write_last_index_reg <= {WT_INDEX_WIDTH{1'b0}};
       barrier_count_reg <= {BARRIER_COUNT_WIDTH{1'b0}};
@@ -543,6 +593,7 @@ module iocb_order_table #(
       if (!barrier_waiting) begin
         link_write_valid_reg   <= write_take;
         link_write_barrier_reg <= write_is_barrier;
+        link_write_atomic_reg  <= write_is_atomic;
       end
       if (write_alloc) begin
         write_pending_reg <= 1'b1;
@@ -568,60 +619,25 @@ module iocb_order_table #(
       link_write_line_reg <= s_wline_line;
       link_write_stamp_reg <= s_wline_stamp;
       link_write_bidx_reg <= s_wline_bidx;
+      link_write_opcode_reg <= s_wline_opcode;
+      link_write_rtype_reg <= s_wline_rtype;
+      link_write_nosnoop_reg <= s_wline_nosnoop;
+      link_write_rbidx_reg <= s_wline_rbidx;
     end
-  end
-
-  // A read that finds no free tracker stays in the link stage and keeps
-  // stepping its pointers past every write unlinked meanwhile.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_link_valid_reg <= 1'b0;
-      read_link_first_reg <= 1'b0;
-      read_link_new_wait_reg <= 1'b0;
-      read_link_new_line_reg <= 1'b0;
-      held_wait_valid_reg <= 1'b0;
-      held_line_valid_reg <= 1'b0;
-    end else if (read_link_valid_reg && !rt_free_valid) begin
-      read_link_first_reg <= 1'b0;
-      held_wait_valid_reg <= stepped_wait_valid;
-      held_line_valid_reg <= stepped_line_valid;
-    end else begin
-      read_link_valid_reg <= read_take;
-      read_link_first_reg <= read_take;
-      read_link_new_wait_reg <= read_new_wait;
-      read_link_new_line_reg <= read_new_line;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_link_valid_reg && !rt_free_valid) begin
-      held_wait_index_reg <= stepped_wait_index;
-      held_line_index_reg <= stepped_line_index;
-    end else begin
-      read_link_id_reg <= s_rline_id;
-      read_link_tag_reg <= s_rline_tag;
-      read_link_relaxed_reg <= s_rline_relaxed;
-      read_link_ido_reg <= s_rline_ido;
-      read_link_nosnoop_reg <= s_rline_nosnoop;
-      read_link_opcode_reg <= s_rline_opcode;
-      read_link_rtype_reg <= s_rline_rtype;
-      read_link_line_reg <= s_rline_line;
-      read_link_mask_reg <= s_rline_mask;
-      read_link_rbidx_reg <= s_rline_rbidx;
-      read_link_new_index_reg <= wt_free_index;
-    end
+    previous_write_index_reg <= link_write_index_reg;
+    previous_write_stamp_reg <= link_write_stamp_reg;
+    previous_write_aged_reg <= stamp_older(link_write_stamp_reg,
+                                           frontier_reg[IOCB_STAMP_WIDTH-1:0]);
   end
 
   // ROW SELECTS
   wire [WRITE_TRACKERS-1:0] link_select;
-  wire [READ_TRACKERS-1:0] free_select;
   reg [WRITE_TRACKERS*LISTS-1:0] link_behind;
   reg [WRITE_TRACKERS-1:0] behind_onehot;
   integer behind_list;
   integer behind_row;
 
   assign link_select = write_decode(link_write_index_reg);
-  assign free_select = read_decode(rt_free_index);
 
   always @* begin
     for (behind_list = 0; behind_list < LISTS; behind_list = behind_list + 1) begin
@@ -638,6 +654,7 @@ module iocb_order_table #(
 
   generate
     for (entry = 0; entry < WRITE_TRACKERS; entry = entry + 1) begin : g_write_entry
+      localparam GROUP = entry / GROUP_ROWS;
       localparam [WT_INDEX_WIDTH-1:0] ROW_INDEX = entry;
 
       iocb_order_table_write_entry #(
@@ -650,23 +667,16 @@ module iocb_order_table #(
           .own_index(ROW_INDEX),
           .entry_line(wt_line_flat[entry*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
           .barrier_blocked(wt_barrier_blocked[entry]),
-          .write_key_valid(write_alloc),
-          .write_key_id(s_wline_id),
-          .write_key_tag(s_wline_tag),
-          .write_key_line(s_wline_line),
-          .write_bypass(write_bypass),
-          .read_key_valid(read_take),
-          .read_key_id(s_rline_id),
-          .read_key_tag(s_rline_tag),
-          .read_key_ido(s_rline_ido),
-          .read_key_line(s_rline_line),
-          .read_key_stamp(s_rline_stamp),
-          .read_table_wait(read_table_wait),
-          .read_table_line(read_table_line),
-          .read_bypass_wait(read_bypass_wait),
-          .read_bypass_line(read_bypass_line),
-          .read_found_ido(read_link_ido_reg),
-          .read_frontier(s_read_frontier),
+          .write_key_id(wkey_id_reg[GROUP*ID_WIDTH+:ID_WIDTH]),
+          .write_key_tag(wkey_tag_reg[GROUP*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
+          .write_key_line(wkey_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
+          .read_key_id(rkey_id_reg[GROUP*ID_WIDTH+:ID_WIDTH]),
+          .read_key_tag(rkey_tag_reg[GROUP*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
+          .read_key_ido(rkey_ido_reg[GROUP]),
+          .read_key_line(rkey_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
+          .read_key_stamp(rkey_stamp_reg[GROUP*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]),
+          .read_found_ido(read_link_ido),
+          .read_frontier(frontier_reg[GROUP*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]),
           .link_valid(link_write_live),
           .link_select(link_select[entry]),
           .link_index(link_write_index_reg),
@@ -681,9 +691,9 @@ module iocb_order_table #(
           .link_pred_aged(link_pred_aged),
           .link_chainable(link_chainable),
           .link_behind(link_behind[entry*LISTS+:LISTS]),
-          .unlink_valid(unlink_valid_reg),
+          .unlink_valid(unlink_group_valid_reg[GROUP]),
           .unlink_self(unlink_onehot_reg[entry]),
-          .unlink_index(unlink_index_reg),
+          .unlink_index(unlink_group_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
           .unlink_pred_valid(unlink_pred_valid),
           .unlink_pred_index(unlink_pred_index),
           .unlink_pred_stamp(unlink_pred_stamp),
@@ -719,47 +729,83 @@ module iocb_order_table #(
     end
   endgenerate
 
-  // READ ENTRIES
-  wire alloc_may_issue;
-  wire alloc_order_point;
+  // READ SIDE
+  // atomic_alloc and read_link_leave are read only by the bound checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire atomic_alloc;
+  wire read_link_leave;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // After the step past the pending unlink, because that write retired in
-  // the cycle before the allocation.
-  assign alloc_may_issue   = !stepped_line_valid;
-  assign alloc_order_point = read_link_relaxed_reg || !stepped_wait_valid;
-
-  generate
-    for (entry = 0; entry < READ_TRACKERS; entry = entry + 1) begin : g_read_entry
-      iocb_order_table_read_entry #(
-          .ID_WIDTH(ID_WIDTH),
-          .WRITE_TRACKERS(WRITE_TRACKERS)
-      ) u_entry (
-          .clk(clk),
-          .rst_n(rst_n),
-          .free_valid(rt_free_valid),
-          .free_select(free_select[entry]),
-          .alloc_valid(rt_alloc_valid),
-          .alloc_id(atomic_alloc ? s_wline_id : read_link_id_reg),
-          .alloc_tag(atomic_alloc ? s_wline_tag : read_link_tag_reg),
-          .alloc_relaxed(rt_alloc_relaxed),
-          .alloc_ido(!atomic_alloc && read_link_ido_reg),
-          .alloc_wait_valid(!atomic_alloc && stepped_wait_valid),
-          .alloc_wait_index(stepped_wait_index),
-          .alloc_line_valid(!atomic_alloc && stepped_line_valid),
-          .alloc_line_index(stepped_line_index),
-          .alloc_may_issue(atomic_alloc || alloc_may_issue),
-          .alloc_order_point(atomic_alloc || alloc_order_point),
-          .unlink_valid(unlink_valid_reg),
-          .unlink_index(unlink_index_reg),
-          .unlink_pred_valid(unlink_pred_valid),
-          .unlink_pred_index(unlink_pred_index),
-          .id(rt_id_flat[entry*ID_WIDTH+:ID_WIDTH]),
-          .tag(rt_tag_flat[entry*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
-          .may_issue(rt_may_issue[entry]),
-          .may_issue_stored(rt_may_issue_stored[entry]),
-          .order_point(rt_order_point[entry])
-      );
-    end
-  endgenerate
+  iocb_order_table_reads #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
+      .WRITE_TRACKERS(WRITE_TRACKERS),
+      .READ_TRACKERS(READ_TRACKERS),
+      .R_BURSTS(R_BURSTS)
+  ) u_reads (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_take(read_take),
+      .s_rline_id(s_rline_id),
+      .s_rline_tag(s_rline_tag),
+      .s_rline_relaxed(s_rline_relaxed),
+      .s_rline_ido(s_rline_ido),
+      .s_rline_nosnoop(s_rline_nosnoop),
+      .s_rline_opcode(s_rline_opcode),
+      .s_rline_rtype(s_rline_rtype),
+      .s_rline_line(s_rline_line),
+      .s_rline_mask(s_rline_mask),
+      .s_rline_rbidx(s_rline_rbidx),
+      .rt_free_valid(rt_free_valid),
+      .rt_free_index(rt_free_index),
+      .pair_wait(read_pair_wait_reg),
+      .pair_line(read_pair_line_reg),
+      .bypass_wait(read_bypass_wait_reg),
+      .bypass_line(read_bypass_line_reg),
+      .link_write_live(link_write_live),
+      .link_write_atomic(atomic_in_link),
+      .link_write_index(link_write_index_reg),
+      .link_write_id(link_write_id_reg),
+      .link_write_tag(link_write_tag_reg),
+      .link_write_line(link_write_line_reg),
+      .link_write_opcode(link_write_opcode_reg),
+      .link_write_rtype(link_write_rtype_reg),
+      .link_write_nosnoop(link_write_nosnoop_reg),
+      .link_write_rbidx(link_write_rbidx_reg),
+      .previous_write_index(previous_write_index_reg),
+      .table_wait_valid(any_wait_valid),
+      .table_wait_index(any_wait_index),
+      .table_line_valid(any_line_valid),
+      .table_line_index(any_line_index),
+      .retire_valid(wt_retire_valid),
+      .retire_index(wt_retire_index),
+      .unlink_valid(unlink_valid_reg),
+      .unlink_index(unlink_index_reg),
+      .unlink_pred_valid(unlink_pred_valid),
+      .unlink_pred_index(unlink_pred_index),
+      .read_link_valid(read_link_valid),
+      .read_link_device(read_link_device),
+      .read_link_ido(read_link_ido),
+      .atomic_alloc(atomic_alloc),
+      .read_link_leave(read_link_leave),
+      .rt_alloc_valid(rt_alloc_valid),
+      .rt_alloc_index(rt_alloc_index),
+      .rt_alloc_line(rt_alloc_line),
+      .rt_alloc_opcode(rt_alloc_opcode),
+      .rt_alloc_rtype(rt_alloc_rtype),
+      .rt_alloc_nosnoop(rt_alloc_nosnoop),
+      .rt_alloc_relaxed(rt_alloc_relaxed),
+      .rt_alloc_mask(rt_alloc_mask),
+      .rt_alloc_rbidx(rt_alloc_rbidx),
+      .rt_alloc_wt_index(rt_alloc_wt_index),
+      .rt_alloc_id(rt_alloc_id),
+      .rt_alloc_tag(rt_alloc_tag),
+      .rt_alloc_may_issue(rt_alloc_may_issue),
+      .rt_alloc_order_point(rt_alloc_order_point),
+      .rt_may_issue(rt_may_issue),
+      .rt_order_point(rt_order_point),
+      .rt_id_flat(rt_id_flat),
+      .rt_tag_flat(rt_tag_flat)
+  );
 
 endmodule

@@ -16,8 +16,6 @@ module iocb_order_table_read_entry #(
     alloc_wait_index,
     alloc_line_valid,
     alloc_line_index,
-    alloc_may_issue,
-    alloc_order_point,
     unlink_valid,
     unlink_index,
     unlink_pred_valid,
@@ -25,7 +23,6 @@ module iocb_order_table_read_entry #(
     id,
     tag,
     may_issue,
-    may_issue_stored,
     order_point
 );
 
@@ -40,9 +37,9 @@ module iocb_order_table_read_entry #(
 
   input wire clk;
   input wire rst_n;
-  input wire free_valid;
-  input wire free_select;  // rt_free_index names this row
-  input wire alloc_valid;
+  input wire free_valid;  // free-list head of the previous cycle
+  input wire free_select;
+  input wire alloc_valid;  // allocated in the previous cycle
   input wire [ID_WIDTH-1:0] alloc_id;
   input wire [IOCB_TAG_WIDTH-1:0] alloc_tag;
   input wire alloc_relaxed;
@@ -51,8 +48,6 @@ module iocb_order_table_read_entry #(
   input wire [WT_INDEX_WIDTH-1:0] alloc_wait_index;
   input wire alloc_line_valid;
   input wire [WT_INDEX_WIDTH-1:0] alloc_line_index;
-  input wire alloc_may_issue;
-  input wire alloc_order_point;
   input wire unlink_valid;
   input wire [WT_INDEX_WIDTH-1:0] unlink_index;
   input wire [LISTS-1:0] unlink_pred_valid;
@@ -60,7 +55,6 @@ module iocb_order_table_read_entry #(
   output wire [ID_WIDTH-1:0] id;
   output wire [IOCB_TAG_WIDTH-1:0] tag;
   output wire may_issue;
-  output wire may_issue_stored;  // without the allocation bypass
   output wire order_point;
 
   // STATE
@@ -73,60 +67,58 @@ module iocb_order_table_read_entry #(
   reg [WT_INDEX_WIDTH-1:0] wait_index_reg;
   reg line_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] line_index_reg;
+  reg may_issue_reg;
+  reg order_point_reg;
 
   reg active_next;
-  reg relaxed_next;
-  reg ido_next;
   reg wait_valid_next;
   reg [WT_INDEX_WIDTH-1:0] wait_index_next;
   reg line_valid_next;
   reg [WT_INDEX_WIDTH-1:0] line_index_next;
 
-  wire head;
-  wire allocating;
+  // The pointers of an allocation arrive one cycle after it, stepped past
+  // the unlink that was pending then. The unlink pending now is applied to
+  // them like to stored pointers.
+  wire relaxed_next;
+  wire ido_next;
+  wire wait_valid_now;
+  wire [WT_INDEX_WIDTH-1:0] wait_index_now;
+  wire line_valid_now;
+  wire [WT_INDEX_WIDTH-1:0] line_index_now;
   wire wait_leaving;
   wire line_leaving;
-  wire wait_open;
-  wire line_open;
-  wire may_issue_now;
-  wire order_point_now;
 
-  assign head = free_valid && free_select;
-  assign allocating = alloc_valid && head;
-  assign wait_leaving = unlink_valid && wait_valid_reg && wait_index_reg == unlink_index;
-  assign line_leaving = unlink_valid && line_valid_reg && line_index_reg == unlink_index;
-  assign wait_open = !wait_leaving ? wait_valid_reg :
-      ido_reg ? unlink_pred_valid[LIST_TAG] : unlink_pred_valid[LIST_ID];
-  assign line_open = line_leaving ? unlink_pred_valid[LIST_LINE] : line_valid_reg;
+  assign relaxed_next = alloc_valid ? alloc_relaxed : relaxed_reg;
+  assign ido_next = alloc_valid ? alloc_ido : ido_reg;
+  assign wait_valid_now = alloc_valid ? alloc_wait_valid : wait_valid_reg;
+  assign wait_index_now = alloc_valid ? alloc_wait_index : wait_index_reg;
+  assign line_valid_now = alloc_valid ? alloc_line_valid : line_valid_reg;
+  assign line_index_now = alloc_valid ? alloc_line_index : line_index_reg;
+  assign wait_leaving = unlink_valid && wait_valid_now && wait_index_now == unlink_index;
+  assign line_leaving = unlink_valid && line_valid_now && line_index_now == unlink_index;
 
   // POINTER STEPS
   always @* begin
-    active_next = active_reg;
-    relaxed_next = relaxed_reg;
-    ido_next = ido_reg;
-    wait_valid_next = wait_open;
-    wait_index_next = wait_index_reg;
-    line_valid_next = line_open;
-    line_index_next = line_index_reg;
+    wait_valid_next = wait_valid_now;
+    wait_index_next = wait_index_now;
+    line_valid_next = line_valid_now;
+    line_index_next = line_index_now;
 
     if (wait_leaving) begin
-      wait_index_next = ido_reg ? unlink_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+      wait_valid_next = ido_next ? unlink_pred_valid[LIST_TAG] : unlink_pred_valid[LIST_ID];
+      wait_index_next = ido_next ? unlink_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
           unlink_pred_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
     end
     if (line_leaving) begin
+      line_valid_next = unlink_pred_valid[LIST_LINE];
       line_index_next = unlink_pred_index[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
     end
 
-    if (allocating) begin
+    // A tracker at the head of the free list holds no read.
+    active_next = active_reg;
+    if (alloc_valid) begin
       active_next = 1'b1;
-      relaxed_next = alloc_relaxed;
-      ido_next = alloc_ido;
-      wait_valid_next = alloc_wait_valid;
-      wait_index_next = alloc_wait_index;
-      line_valid_next = alloc_line_valid;
-      line_index_next = alloc_line_index;
-    end else if (head) begin
-      // A tracker at the head of the free list holds no read.
+    end else if (free_valid && free_select) begin
       active_next = 1'b0;
     end
   end
@@ -140,9 +132,11 @@ module iocb_order_table_read_entry #(
       ido_reg <= 1'b0;
       wait_valid_reg <= 1'b0;
       line_valid_reg <= 1'b0;
+      may_issue_reg <= 1'b0;
+      order_point_reg <= 1'b0;
     end else begin
       active_reg <= active_next;
-      if (allocating) begin
+      if (alloc_valid) begin
         id_reg  <= alloc_id;
         tag_reg <= alloc_tag;
       end
@@ -150,6 +144,8 @@ module iocb_order_table_read_entry #(
       ido_reg <= ido_next;
       wait_valid_reg <= wait_valid_next;
       line_valid_reg <= line_valid_next;
+      may_issue_reg <= active_next && !line_valid_next;
+      order_point_reg <= active_next && (relaxed_next || !wait_valid_next);
     end
   end
 
@@ -159,17 +155,9 @@ module iocb_order_table_read_entry #(
   end
 
   // OUTPUTS
-  // The write unlinked in this cycle retired one cycle earlier, so its
-  // unlink is forwarded here. In the allocation cycle the new read's bits
-  // come from the link stage, so the read tracker can send an idle read at
-  // once.
-  assign may_issue_now = active_reg && !line_open;
-  assign order_point_now = active_reg && (relaxed_reg || !wait_open);
-
   assign id = id_reg;
   assign tag = tag_reg;
-  assign may_issue = allocating ? alloc_may_issue : may_issue_now;
-  assign may_issue_stored = may_issue_now;
-  assign order_point = allocating ? alloc_order_point : order_point_now;
+  assign may_issue = may_issue_reg;
+  assign order_point = order_point_reg;
 
 endmodule

@@ -9,21 +9,14 @@ module iocb_order_table_write_entry #(
     own_index,
     entry_line,
     barrier_blocked,
-    write_key_valid,
     write_key_id,
     write_key_tag,
     write_key_line,
-    write_bypass,
-    read_key_valid,
     read_key_id,
     read_key_tag,
     read_key_ido,
     read_key_line,
     read_key_stamp,
-    read_table_wait,
-    read_table_line,
-    read_bypass_wait,
-    read_bypass_line,
     read_found_ido,
     read_frontier,
     link_valid,
@@ -92,23 +85,16 @@ module iocb_order_table_write_entry #(
   input wire [WT_INDEX_WIDTH-1:0] own_index;  // tied at the instance
   input wire [LINE_ADDR_WIDTH-1:0] entry_line;  // from the write tracker
   input wire barrier_blocked;
-  input wire write_key_valid;
   input wire [ID_WIDTH-1:0] write_key_id;
   input wire [IOCB_TAG_WIDTH-1:0] write_key_tag;
   input wire [LINE_ADDR_WIDTH-1:0] write_key_line;
-  input wire [LISTS-1:0] write_bypass;
-  input wire read_key_valid;
   input wire [ID_WIDTH-1:0] read_key_id;
   input wire [IOCB_TAG_WIDTH-1:0] read_key_tag;
   input wire read_key_ido;
   input wire [LINE_ADDR_WIDTH-1:0] read_key_line;
   input wire [IOCB_STAMP_WIDTH-1:0] read_key_stamp;
-  input wire read_table_wait;
-  input wire read_table_line;
-  input wire read_bypass_wait;
-  input wire read_bypass_line;
-  input wire read_found_ido;
-  input wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
+  input wire read_found_ido;  // of the read in the link stage
+  input wire [IOCB_STAMP_WIDTH-1:0] read_frontier;  // one cycle late
   input wire link_valid;
   input wire link_select;  // link_index names this row
   input wire [WT_INDEX_WIDTH-1:0] link_index;
@@ -216,35 +202,28 @@ module iocb_order_table_write_entry #(
   reg [LISTS-1:0] tail_next;
 
   // COMPARE STAGE
+  // The keys are compared in every cycle, whether a line is taken or not.
+  // The table qualifies the hits in the link stage with the registered take.
   reg [LISTS-1:0] write_hit_reg;
   reg read_tail_wait_reg;
   reg read_bound_wait_reg;
   reg read_tail_line_reg;
   reg read_bound_line_reg;
 
-  reg [LISTS-1:0] write_table_hit;
   reg [LISTS-1:0] write_hit_next;
-  integer hit_list;
   wire write_id_match;
   wire write_tag_match;
   wire write_line_match;
-  wire write_bypass_select;
 
   assign write_id_match = id_reg == write_key_id;
   assign write_tag_match = tag_reg == write_key_tag;
   assign write_line_match = entry_line == write_key_line;
-  assign write_bypass_select = link_select;
 
   always @* begin
-    write_table_hit[LIST_ID] = write_id_match;
-    write_table_hit[LIST_TAG] = write_id_match && write_tag_match;
-    write_table_hit[LIST_LINE] = write_line_match;
-    write_table_hit = write_table_hit & tail_reg & {LISTS{write_key_valid && live_reg}};
-
-    for (hit_list = 0; hit_list < LISTS; hit_list = hit_list + 1) begin
-      write_hit_next[hit_list] = write_bypass[hit_list] ? write_bypass_select :
-          write_table_hit[hit_list];
-    end
+    write_hit_next[LIST_ID] = write_id_match;
+    write_hit_next[LIST_TAG] = write_id_match && write_tag_match;
+    write_hit_next[LIST_LINE] = write_line_match;
+    write_hit_next = write_hit_next & tail_reg & {LISTS{live_reg}};
   end
 
   // The compare looks for the youngest live write on each list that was
@@ -266,7 +245,6 @@ module iocb_order_table_write_entry #(
   wire read_bound_wait;
   wire read_tail_line;
   wire read_bound_line;
-  wire read_bypass_select;
 
   assign id_pred_stamp = pred_stamp_reg[LIST_ID*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
   assign tag_pred_stamp = pred_stamp_reg[LIST_TAG*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
@@ -281,16 +259,13 @@ module iocb_order_table_write_entry #(
   assign tag_pred_older = pred_aged_reg[LIST_TAG] || stamp_older(tag_pred_stamp, read_key_stamp);
   assign wait_pred_older = read_key_ido ? tag_pred_older : id_pred_older;
   assign line_pred_older = pred_aged_reg[LIST_LINE] || stamp_older(line_pred_stamp, read_key_stamp);
-  assign read_bypass_select = link_select;
 
-  assign read_tail_wait = read_bypass_wait ? read_bypass_select :
-      (read_table_wait && on_read_wait_list && wait_tail && older_than_read);
-  assign read_bound_wait = read_table_wait && on_read_wait_list && !older_than_read &&
-      wait_pred_valid && wait_pred_older;
-  assign read_tail_line = read_bypass_line ? read_bypass_select :
-      (read_table_line && on_read_line_list && tail_reg[LIST_LINE] && older_than_read);
-  assign read_bound_line = read_table_line && on_read_line_list && !older_than_read &&
-      pred_valid_reg[LIST_LINE] && line_pred_older;
+  assign read_tail_wait = on_read_wait_list && wait_tail && older_than_read;
+  assign read_bound_wait = on_read_wait_list && !older_than_read && wait_pred_valid &&
+      wait_pred_older;
+  assign read_tail_line = on_read_line_list && tail_reg[LIST_LINE] && older_than_read;
+  assign read_bound_line = on_read_line_list && !older_than_read && pred_valid_reg[LIST_LINE] &&
+      line_pred_older;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -301,10 +276,10 @@ module iocb_order_table_write_entry #(
       read_bound_line_reg <= 1'b0;
     end else begin
       write_hit_reg <= write_hit_next;
-      read_tail_wait_reg <= read_key_valid && read_tail_wait;
-      read_bound_wait_reg <= read_key_valid && read_bound_wait;
-      read_tail_line_reg <= read_key_valid && read_tail_line;
-      read_bound_line_reg <= read_key_valid && read_bound_line;
+      read_tail_wait_reg <= read_tail_wait;
+      read_bound_wait_reg <= read_bound_wait;
+      read_tail_line_reg <= read_tail_line;
+      read_bound_line_reg <= read_bound_line;
     end
   end
 
@@ -365,16 +340,13 @@ module iocb_order_table_write_entry #(
       ({WT_INDEX_WIDTH{read_bound_line_reg}} & pred_line_index);
 
   // NEXT STATE
-  // The unlink of a retire is applied one cycle after wt_retire. Until then
-  // the row and its neighbours hold the old pointers, and the outputs below
-  // show them with the unlink already made.
+  // The unlink of a retire is applied one cycle after wt_retire.
   wire is_new;
   reg [LISTS-1:0] pred_leaving;
   reg [LISTS-1:0] succ_leaving;
   reg [LISTS-1:0] pred_aged_now;
   integer list;
   integer leave_list;
-  integer open_list;
 
   assign is_new = link_valid && link_select;
 
@@ -499,59 +471,44 @@ module iocb_order_table_write_entry #(
   end
 
   // ELIGIBILITY
-  // Taken from the registers with the pending unlink forwarded, so a write
-  // sees its predecessor gone in the cycle after that write retires and the
-  // commit chain keeps its line rate. A row that retired in the last cycle
-  // is already shown as gone.
-  reg blocked_reg;
-  reg [LISTS-1:0] pred_open;
-  wire present;
-  wire waits_on_tag;
-  wire id_succ_open;
-  wire tag_succ_open;
-  wire [WT_INDEX_WIDTH-1:0] id_succ_index;
-  wire [WT_INDEX_WIDTH-1:0] tag_succ_index;
-  wire chain_from_id;
-  wire chain_from_tag;
+  // Loaded from the next state, so the outputs leave registers. A retire
+  // shows one cycle after its unlink. A write that waits on a list and is not
+  // relaxed keeps its chain successor there whatever its predecessors,
+  // because it only commits once every older write of that list has.
+  reg may_request_reg;
+  reg may_commit_reg;
+  reg chain_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] chain_index_reg;
+  wire id_chain_next;
+  wire tag_chain_next;
+
+  assign id_chain_next = live_next && succ_valid_next[LIST_ID] && succ_chainable_next[LIST_ID] &&
+      (!pred_valid_next[LIST_ID] || (!ido_next && !relaxed_next));
+  assign tag_chain_next = live_next && succ_valid_next[LIST_TAG] &&
+      succ_chainable_next[LIST_TAG] &&
+      (!pred_valid_next[LIST_TAG] || (ido_next && !relaxed_next));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      blocked_reg <= 1'b0;
+      may_request_reg <= 1'b0;
+      may_commit_reg <= 1'b0;
+      chain_valid_reg <= 1'b0;
+      chain_index_reg <= {WT_INDEX_WIDTH{1'b0}};
     end else begin
-      blocked_reg <= barrier_blocked;
+      may_request_reg <= live_next && !pred_valid_next[LIST_LINE] && !barrier_blocked;
+      may_commit_reg <= live_next && !barrier_blocked &&
+          (relaxed_next || !(ido_next ? pred_valid_next[LIST_TAG] : pred_valid_next[LIST_ID]));
+      chain_valid_reg <= id_chain_next || tag_chain_next;
+      chain_index_reg <= id_chain_next ? succ_index_next[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+          tag_chain_next ? succ_index_next[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+          {WT_INDEX_WIDTH{1'b0}};
     end
   end
 
-  always @* begin
-    for (open_list = 0; open_list < LISTS; open_list = open_list + 1) begin
-      pred_open[open_list] = pred_leaving[open_list] ? unlink_pred_valid[open_list] : pred_valid_reg[open_list];
-    end
-  end
-
-  assign id_succ_open = succ_leaving[LIST_ID] ?
-      unlink_succ_valid[LIST_ID] && unlink_succ_chainable[LIST_ID] :
-      succ_valid_reg[LIST_ID] && succ_chainable_reg[LIST_ID];
-  assign tag_succ_open = succ_leaving[LIST_TAG] ?
-      unlink_succ_valid[LIST_TAG] && unlink_succ_chainable[LIST_TAG] :
-      succ_valid_reg[LIST_TAG] && succ_chainable_reg[LIST_TAG];
-  assign id_succ_index = succ_leaving[LIST_ID] ?
-      unlink_succ_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
-      succ_index_reg[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-  assign tag_succ_index = succ_leaving[LIST_TAG] ?
-      unlink_succ_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
-      succ_index_reg[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-
-  assign present = live_reg && !unlink_self;
-  assign waits_on_tag = ido_reg;
-  assign chain_from_id = present && id_succ_open && !pred_open[LIST_ID];
-  assign chain_from_tag = present && tag_succ_open && !pred_open[LIST_TAG];
-
-  assign may_request = present && !pred_open[LIST_LINE] && !blocked_reg;
-  assign may_commit = present && !blocked_reg &&
-      (relaxed_reg || !(waits_on_tag ? pred_open[LIST_TAG] : pred_open[LIST_ID]));
-  assign chain_valid = chain_from_id || chain_from_tag;
-  assign chain_index = chain_from_id ? id_succ_index :
-      chain_from_tag ? tag_succ_index : {WT_INDEX_WIDTH{1'b0}};
+  assign may_request = may_request_reg;
+  assign may_commit = may_commit_reg;
+  assign chain_valid = chain_valid_reg;
+  assign chain_index = chain_index_reg;
 
   // OUTPUTS
   assign live = live_reg;

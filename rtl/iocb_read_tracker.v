@@ -18,8 +18,9 @@ module iocb_read_tracker #(
     rt_alloc_relaxed,
     rt_alloc_mask,
     rt_alloc_wt_index,
+    rt_alloc_may_issue,
+    rt_alloc_order_point,
     rt_may_issue,
-    rt_may_issue_stored,
     rt_order_point,
     snp_mark,
     wt_commit_valid,
@@ -97,8 +98,9 @@ module iocb_read_tracker #(
   input wire rt_alloc_relaxed;
   input wire [IOCB_LINE_BYTES-1:0] rt_alloc_mask;
   input wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;  // write tracker of an atomic
-  input wire [READ_TRACKERS-1:0] rt_may_issue;
-  input wire [READ_TRACKERS-1:0] rt_may_issue_stored;
+  input wire rt_alloc_may_issue;
+  input wire rt_alloc_order_point;
+  input wire [READ_TRACKERS-1:0] rt_may_issue;  // from the cycle after the entry is written
   input wire [READ_TRACKERS-1:0] rt_order_point;
   input wire [READ_TRACKERS-1:0] snp_mark;
   input wire wt_commit_valid;
@@ -158,6 +160,8 @@ module iocb_read_tracker #(
   localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
   localparam FOLD_WIDTH = FOLD_SLICES * IOCB_HOME_WIDTH;
   localparam PICK_GROUP = 16;
+  localparam GROUP_ROWS = 16;
+  localparam ALLOC_GROUPS = (READ_TRACKERS + GROUP_ROWS - 1) / GROUP_ROWS;
 
   function [IOCB_HOME_WIDTH-1:0] line_fold;
     input [LINE_ADDR_WIDTH-1:0] line_address;
@@ -207,19 +211,15 @@ module iocb_read_tracker #(
 
   assign alloc_fold = line_fold(rt_alloc_line);
   assign alloc_home = cfg_home_table[alloc_fold*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH];
-  assign alloc_order_point = rt_order_point[rt_alloc_index] | rt_alloc_relaxed;
+  assign alloc_order_point = rt_alloc_order_point | rt_alloc_relaxed;
   assign alloc_device = rt_alloc_rtype == IOCB_RTYPE_DEVICE;
   assign alloc_read = rt_alloc_opcode == IOCB_AXOP_NORMAL;
   assign alloc_maintenance = (rt_alloc_opcode == IOCB_AXOP_CLEAN) |
       (rt_alloc_opcode == IOCB_AXOP_INVALIDATE);
 
-  // The ordering table shows the new tracker's bits of rt_may_issue and
-  // rt_order_point in the rt_alloc cycle, so an idle read goes straight to the
-  // request register and leaves in the next cycle. The trackers take
-  // rt_may_issue_stored instead, which leaves the allocation path out of the
-  // request pick. A tracker only requests from its second cycle, when both
-  // are equal.
-  assign alloc_can_send = rt_alloc_valid & rt_may_issue[rt_alloc_index] & ~alloc_device &
+  // An idle read goes straight from rt_alloc to the request register and
+  // leaves in the next cycle.
+  assign alloc_can_send = rt_alloc_valid & rt_alloc_may_issue & ~alloc_device &
       (alloc_read | (alloc_maintenance & alloc_order_point));
 
   assign alloc_request_opcode = (rt_alloc_opcode == IOCB_AXOP_CLEAN) ? IOCB_REQ_CLEAN :
@@ -298,17 +298,62 @@ module iocb_read_tracker #(
   assign bypass_open = rreq_free & ~pick_valid;
   assign bypass_load = bypass_open & alloc_can_send;
 
+  // ALLOCATION COPIES
+  // The entries take an allocation one cycle late from a copy per group of
+  // 16, so no allocation field fans out from one register to every entry.
+  // The bypass decision goes with it, and the own-commit and ATOMIC compares
+  // of that cycle are made on the copied line.
+  reg [ALLOC_GROUPS-1:0] alloc_valid_reg;
+  reg [ALLOC_GROUPS*RT_INDEX_WIDTH-1:0] alloc_index_reg;
+  reg [ALLOC_GROUPS*LINE_ADDR_WIDTH-1:0] alloc_line_reg;
+  reg [ALLOC_GROUPS*IOCB_HOME_WIDTH-1:0] alloc_home_reg;
+  reg [ALLOC_GROUPS*IOCB_OPCODE_WIDTH-1:0] alloc_opcode_reg;
+  reg [ALLOC_GROUPS*IOCB_RTYPE_WIDTH-1:0] alloc_rtype_reg;
+  reg [ALLOC_GROUPS-1:0] alloc_nosnoop_reg;
+  reg [ALLOC_GROUPS-1:0] alloc_sent_reg;
+  reg [ALLOC_GROUPS-1:0] alloc_passed_reg;
+
+  genvar group;
+  generate
+    for (group = 0; group < ALLOC_GROUPS; group = group + 1) begin : g_alloc_group
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          alloc_valid_reg[group] <= 1'b0;
+        end else begin
+          alloc_valid_reg[group] <= rt_alloc_valid;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rt_alloc_valid) begin
+          alloc_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] <= free_head_index;
+          alloc_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= rt_alloc_line;
+          alloc_home_reg[group*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] <= alloc_home;
+          alloc_opcode_reg[group*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH] <= rt_alloc_opcode;
+          alloc_rtype_reg[group*IOCB_RTYPE_WIDTH+:IOCB_RTYPE_WIDTH] <= rt_alloc_rtype;
+          alloc_nosnoop_reg[group] <= rt_alloc_nosnoop;
+          alloc_sent_reg[group] <= bypass_load;
+          alloc_passed_reg[group] <= alloc_order_point;
+        end
+      end
+    end
+  endgenerate
+
   // TRACKERS
   genvar tracker;
   generate
     for (tracker = 0; tracker < READ_TRACKERS; tracker = tracker + 1) begin : g_tracker
       localparam [RT_INDEX_WIDTH-1:0] TRACKER_INDEX = tracker;
+      localparam GROUP = tracker / GROUP_ROWS;
       wire alloc_hit;
+      wire [LINE_ADDR_WIDTH-1:0] alloc_line;
+      wire alloc_mark;
 
-      // An allocation always takes the free-list head, so the entry compares
-      // the head register and not rt_alloc_index, which comes late through
-      // the ordering table.
-      assign alloc_hit = rt_alloc_valid & (free_head_index == TRACKER_INDEX);
+      assign alloc_hit = alloc_valid_reg[GROUP] &
+          (alloc_index_reg[GROUP*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] == TRACKER_INDEX);
+      assign alloc_line = alloc_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
+      assign alloc_mark = (commit_valid_reg & (alloc_line == commit_line_reg)) |
+          (atomic_sent_valid_reg & (alloc_line == atomic_sent_line_reg));
 
       iocb_read_tracker_entry #(
           .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH)
@@ -316,15 +361,15 @@ module iocb_read_tracker #(
           .clk(clk),
           .rst_n(rst_n),
           .alloc_valid(alloc_hit),
-          .alloc_line(rt_alloc_line),
-          .alloc_home(alloc_home),
-          .alloc_opcode(rt_alloc_opcode),
-          .alloc_rtype(rt_alloc_rtype),
-          .alloc_nosnoop(rt_alloc_nosnoop),
-          .alloc_relaxed(rt_alloc_relaxed),
-          .alloc_may_issue(rt_may_issue[tracker]),
-          .bypass_open(bypass_open),
-          .may_issue(rt_may_issue_stored[tracker]),
+          .alloc_line(alloc_line),
+          .alloc_home(alloc_home_reg[GROUP*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH]),
+          .alloc_opcode(alloc_opcode_reg[GROUP*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH]),
+          .alloc_rtype(alloc_rtype_reg[GROUP*IOCB_RTYPE_WIDTH+:IOCB_RTYPE_WIDTH]),
+          .alloc_nosnoop(alloc_nosnoop_reg[GROUP]),
+          .alloc_sent(alloc_sent_reg[GROUP]),
+          .alloc_passed(alloc_passed_reg[GROUP]),
+          .alloc_mark(alloc_mark),
+          .may_issue(rt_may_issue[tracker]),
           .order_point(rt_order_point[tracker]),
           .device_go(device_turn & (dev_go_index[RT_INDEX_WIDTH-1:0] == TRACKER_INDEX)),
           .send_valid(pick_load & pick_grant[tracker]),

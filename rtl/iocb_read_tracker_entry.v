@@ -10,9 +10,9 @@ module iocb_read_tracker_entry #(
     alloc_opcode,
     alloc_rtype,
     alloc_nosnoop,
-    alloc_relaxed,
-    alloc_may_issue,
-    bypass_open,
+    alloc_sent,
+    alloc_passed,
+    alloc_mark,
     may_issue,
     order_point,
     device_go,
@@ -82,9 +82,9 @@ module iocb_read_tracker_entry #(
   input wire [IOCB_OPCODE_WIDTH-1:0] alloc_opcode;
   input wire [IOCB_RTYPE_WIDTH-1:0] alloc_rtype;
   input wire alloc_nosnoop;
-  input wire alloc_relaxed;
-  input wire alloc_may_issue;
-  input wire bypass_open;  // request register free and no pick
+  input wire alloc_sent;  // taken straight into the request register
+  input wire alloc_passed;  // ordering point passed at allocation
+  input wire alloc_mark;  // own commit or ATOMIC of the line in this cycle
   input wire may_issue;
   input wire order_point;
   input wire device_go;
@@ -184,8 +184,6 @@ module iocb_read_tracker_entry #(
 
   // DECODE
   wire [KIND_WIDTH-1:0] alloc_kind;
-  wire alloc_passed;
-  wire alloc_sent;
   wire alloc_sent_watched;
   wire passed_now;
   wire order_event;
@@ -213,14 +211,9 @@ module iocb_read_tracker_entry #(
       (alloc_opcode == IOCB_AXOP_NORMAL) ? KIND_READ : KIND_ATOMIC;
   assign is_atomic = kind_reg == KIND_ATOMIC;
 
-  // Allocation bypass
-  // Each entry repeats the bypass decision of the request register on its
-  // own may_issue and order_point bits. A single decision fanned out to every
-  // entry was the worst path of the full build.
-  assign alloc_passed = alloc_relaxed | order_point;
-  assign alloc_sent = bypass_open & alloc_may_issue & (alloc_rtype != IOCB_RTYPE_DEVICE) &
-      ((alloc_kind == KIND_READ) |
-       (((alloc_kind == KIND_CLEAN) | (alloc_kind == KIND_INVALIDATE)) & alloc_passed));
+  // Allocation
+  // The entry is written one cycle after rt_alloc, from the group copy, with
+  // the bypass decision made then. A mark of that cycle is taken here.
   assign alloc_sent_watched = (alloc_kind == KIND_READ) & ~alloc_passed;
 
   assign busy = state_reg != STATE_FREE;
@@ -374,7 +367,7 @@ module iocb_read_tracker_entry #(
       allow_retry_next = alloc_kind != KIND_ATOMIC;
       passed_next = alloc_passed;
       watched_next = alloc_sent & alloc_sent_watched;
-      marked_next = 1'b0;
+      marked_next = alloc_sent & alloc_sent_watched & alloc_mark;
       replay_next = 1'b0;
       timed_out_next = 1'b0;
       released_next = 1'b0;

@@ -314,6 +314,19 @@ module iocb_top #(
   wire [IOCB_LINE_BYTES-1:0] rline_mask;
   wire [IOCB_STAMP_WIDTH-1:0] rline_stamp;
   wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
+  wire wkey_load;
+  wire [ID_WIDTH-1:0] wkey_id;
+  wire [IOCB_TAG_WIDTH-1:0] wkey_tag;
+  wire [LINE_ADDR_WIDTH-1:0] wkey_line;
+  wire [IOCB_OPCODE_WIDTH-1:0] wkey_opcode;
+  wire [IOCB_RTYPE_WIDTH-1:0] wkey_rtype;
+  wire [IOCB_STAMP_WIDTH-1:0] wkey_stamp;
+  wire rkey_load;
+  wire [ID_WIDTH-1:0] rkey_id;
+  wire [IOCB_TAG_WIDTH-1:0] rkey_tag;
+  wire rkey_ido;
+  wire [LINE_ADDR_WIDTH-1:0] rkey_line;
+  wire [IOCB_STAMP_WIDTH-1:0] rkey_stamp;
   wire [R_INDEX_WIDTH-1:0] rline_rbidx;
   wire rline_hold;
 
@@ -397,7 +410,15 @@ module iocb_top #(
   wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
   wire [WRITE_TRACKERS-1:0] wt_barrier_blocked;
   wire [READ_TRACKERS-1:0] rt_may_issue;
-  wire [READ_TRACKERS-1:0] rt_may_issue_stored;
+  wire rt_alloc_may_issue;
+  wire rt_alloc_order_point;
+  // ID and tag of each allocation, for the error reporting
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ID_WIDTH-1:0] wt_alloc_id;
+  wire [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
+  wire [ID_WIDTH-1:0] rt_alloc_id;
+  wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [READ_TRACKERS-1:0] rt_order_point;
   wire [WRITE_TRACKERS*ID_WIDTH-1:0] wt_id_flat;
   wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
@@ -630,6 +651,19 @@ module iocb_top #(
       .aw_map_type(aw_map_type),
       .ar_map_addr(ar_map_addr),
       .ar_map_type(ar_map_type),
+      .m_wkey_load(wkey_load),
+      .m_wkey_id(wkey_id),
+      .m_wkey_tag(wkey_tag),
+      .m_wkey_line(wkey_line),
+      .m_wkey_opcode(wkey_opcode),
+      .m_wkey_rtype(wkey_rtype),
+      .m_wkey_stamp(wkey_stamp),
+      .m_rkey_load(rkey_load),
+      .m_rkey_id(rkey_id),
+      .m_rkey_tag(rkey_tag),
+      .m_rkey_ido(rkey_ido),
+      .m_rkey_line(rkey_line),
+      .m_rkey_stamp(rkey_stamp),
       .m_wline_valid(wline_valid),
       .m_wline_ready(wline_ready),
       .m_wline_id(wline_id),
@@ -730,6 +764,19 @@ module iocb_top #(
   ) u_order_table (
       .clk(clk),
       .rst_n(rst_n),
+      .s_wkey_load(wkey_load),
+      .s_wkey_id(wkey_id),
+      .s_wkey_tag(wkey_tag),
+      .s_wkey_line(wkey_line),
+      .s_wkey_opcode(wkey_opcode),
+      .s_wkey_rtype(wkey_rtype),
+      .s_wkey_stamp(wkey_stamp),
+      .s_rkey_load(rkey_load),
+      .s_rkey_id(rkey_id),
+      .s_rkey_tag(rkey_tag),
+      .s_rkey_ido(rkey_ido),
+      .s_rkey_line(rkey_line),
+      .s_rkey_stamp(rkey_stamp),
       .s_wline_valid(wline_valid),
       .s_wline_ready(wline_ready),
       .s_wline_id(wline_id),
@@ -772,6 +819,8 @@ module iocb_top #(
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
       .wt_alloc_rt_index(wt_alloc_rt_index),
+      .wt_alloc_id(wt_alloc_id),
+      .wt_alloc_tag(wt_alloc_tag),
       .bar_alloc_valid(bar_alloc_valid),
       .bar_alloc_bidx(bar_alloc_bidx),
       .bar_bdone_valid(bar_bdone_valid),
@@ -787,6 +836,10 @@ module iocb_top #(
       .rt_alloc_mask(rt_alloc_mask),
       .rt_alloc_rbidx(rt_alloc_rbidx),
       .rt_alloc_wt_index(rt_alloc_wt_index),
+      .rt_alloc_id(rt_alloc_id),
+      .rt_alloc_tag(rt_alloc_tag),
+      .rt_alloc_may_issue(rt_alloc_may_issue),
+      .rt_alloc_order_point(rt_alloc_order_point),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),
@@ -797,7 +850,6 @@ module iocb_top #(
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
       .rt_may_issue(rt_may_issue),
-      .rt_may_issue_stored(rt_may_issue_stored),
       .rt_order_point(rt_order_point),
       .wt_id_flat(wt_id_flat),
       .wt_tag_flat(wt_tag_flat),
@@ -923,8 +975,9 @@ module iocb_top #(
       .rt_alloc_relaxed(rt_alloc_relaxed),
       .rt_alloc_mask(rt_alloc_mask),
       .rt_alloc_wt_index(rt_alloc_wt_index),
+      .rt_alloc_may_issue(rt_alloc_may_issue),
+      .rt_alloc_order_point(rt_alloc_order_point),
       .rt_may_issue(rt_may_issue),
-      .rt_may_issue_stored(rt_may_issue_stored),
       .rt_order_point(rt_order_point),
       .snp_mark(snp_mark),
       .wt_commit_valid(wt_commit_valid),

@@ -89,7 +89,9 @@ module iocb_commit_order_checker #(
   // COMMIT ORDER
   // A strict write may commit, or follow a committing write on its chain,
   // only when no older write of its list is still live. A chain from the one
-  // blocking write itself is how the younger follows it.
+  // blocking write itself is how the younger follows it. A chain is checked
+  // when its source retires, because a strict write keeps its successor while
+  // older writes of its list are still live and is never committed then.
   generate
     for (entry = 0; entry < WRITE_TRACKERS; entry = entry + 1) begin : g_younger
       localparam [WT_INDEX_WIDTH-1:0] YOUNGER = entry;
@@ -110,7 +112,8 @@ module iocb_commit_order_checker #(
         end
 
         assign chain_sources[other] = wt_chain_valid[other] &&
-            wt_chain_index_flat[other*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == YOUNGER;
+            wt_chain_index_flat[other*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == YOUNGER &&
+            wt_retire_valid && wt_retire_index == other;
       end
 
       assign blockers = {WRITE_TRACKERS{live[entry] && !relaxed[entry]}} & live &

@@ -11,6 +11,7 @@ module iocb_order_table_checker #(
     s_wline_id,
     s_wline_tag,
     s_wline_opcode,
+    s_wline_rtype,
     s_wline_line,
     s_wline_stamp,
     s_wline_index,
@@ -18,9 +19,21 @@ module iocb_order_table_checker #(
     s_rline_ready,
     s_rline_id,
     s_rline_tag,
+    s_rline_ido,
+    s_rline_rtype,
     s_rline_line,
     s_rline_stamp,
     s_read_frontier,
+    wkey_id,
+    wkey_tag,
+    wkey_line,
+    wkey_opcode,
+    wkey_rtype,
+    rkey_id,
+    rkey_tag,
+    rkey_ido,
+    rkey_line,
+    rkey_stamp,
     wt_free_valid,
     wt_free_index,
     wt_alloc_valid,
@@ -43,7 +56,9 @@ module iocb_order_table_checker #(
     entry_succ_index,
     entry_tail,
     link_write_live,
-    link_write_index_reg
+    link_write_index_reg,
+    atomic_in_link,
+    read_link_valid
 );
 
   `include "iocb_defs.vh"
@@ -60,6 +75,7 @@ module iocb_order_table_checker #(
   input logic [ID_WIDTH-1:0] s_wline_id;
   input logic [IOCB_TAG_WIDTH-1:0] s_wline_tag;
   input logic [IOCB_OPCODE_WIDTH-1:0] s_wline_opcode;
+  input logic [IOCB_RTYPE_WIDTH-1:0] s_wline_rtype;
   input logic [LINE_ADDR_WIDTH-1:0] s_wline_line;
   input logic [IOCB_STAMP_WIDTH-1:0] s_wline_stamp;
   input logic [INDEX_WIDTH-1:0] s_wline_index;
@@ -67,9 +83,21 @@ module iocb_order_table_checker #(
   input logic s_rline_ready;
   input logic [ID_WIDTH-1:0] s_rline_id;
   input logic [IOCB_TAG_WIDTH-1:0] s_rline_tag;
+  input logic s_rline_ido;
+  input logic [IOCB_RTYPE_WIDTH-1:0] s_rline_rtype;
   input logic [LINE_ADDR_WIDTH-1:0] s_rline_line;
   input logic [IOCB_STAMP_WIDTH-1:0] s_rline_stamp;
   input logic [IOCB_STAMP_WIDTH-1:0] s_read_frontier;
+  input logic [ID_WIDTH-1:0] wkey_id;  // copy of the first row group
+  input logic [IOCB_TAG_WIDTH-1:0] wkey_tag;
+  input logic [LINE_ADDR_WIDTH-1:0] wkey_line;
+  input logic [IOCB_OPCODE_WIDTH-1:0] wkey_opcode;
+  input logic [IOCB_RTYPE_WIDTH-1:0] wkey_rtype;
+  input logic [ID_WIDTH-1:0] rkey_id;
+  input logic [IOCB_TAG_WIDTH-1:0] rkey_tag;
+  input logic rkey_ido;
+  input logic [LINE_ADDR_WIDTH-1:0] rkey_line;
+  input logic [IOCB_STAMP_WIDTH-1:0] rkey_stamp;
   input logic wt_free_valid;
   input logic [INDEX_WIDTH-1:0] wt_free_index;
   input logic wt_alloc_valid;
@@ -93,6 +121,8 @@ module iocb_order_table_checker #(
   input logic [WRITE_TRACKERS*LISTS-1:0] entry_tail;
   input logic link_write_live;
   input logic [INDEX_WIDTH-1:0] link_write_index_reg;
+  input logic atomic_in_link;
+  input logic read_link_valid;
 
   // INPUT HANDSHAKES
   // A stalled write line may have its stamp raised to the read floor.
@@ -119,6 +149,51 @@ module iocb_order_table_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_rline_valid |-> !read_ahead[IOCB_STAMP_WIDTH-1])
   else $error("%m: read line with stamp %0d below the frontier %0d", s_rline_stamp, s_read_frontier);
+
+  // KEY COPIES
+  // The rows compare the copies, so they must hold the offered lines.
+  wkey_follows_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_wline_valid |-> wkey_id == s_wline_id && wkey_tag == s_wline_tag &&
+      wkey_line == s_wline_line && wkey_opcode == s_wline_opcode && wkey_rtype == s_wline_rtype)
+  else $error("%m: write key copy differs from the offered line");
+
+  rkey_follows_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rline_valid |-> rkey_id == s_rline_id && rkey_tag == s_rline_tag &&
+      rkey_ido == s_rline_ido && rkey_line == s_rline_line && rkey_stamp == s_rline_stamp)
+  else $error("%m: read key copy differs from the offered line");
+
+  // The device hold looks only at the read link stage, which is enough while
+  // the front end never offers an older device read with a device write.
+  logic [IOCB_STAMP_WIDTH-1:0] read_lead;
+
+  assign read_lead = s_wline_stamp - s_rline_stamp;
+
+  device_pair_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s_wline_valid && s_wline_rtype == IOCB_RTYPE_DEVICE && s_wline_opcode != IOCB_AXOP_BARRIER &&
+        s_rline_valid && s_rline_rtype == IOCB_RTYPE_DEVICE && !read_lead[IOCB_STAMP_WIDTH-1]))
+  else $error("%m: device write offered with an older device read");
+
+  // An atomic takes the read free-list head in the link stage, so that head
+  // must still be there and a read in the link stage must not take it.
+  atomic_has_read_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      atomic_in_link |-> rt_free_valid && rt_alloc_valid && rt_alloc_index == rt_free_index)
+  else $error("%m: atomic in the link stage without its read tracker");
+
+  atomic_head_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_wline_valid && s_wline_ready && s_wline_opcode inside
+      {IOCB_AXOP_ATOMIC_ADD, IOCB_AXOP_ATOMIC_SWAP, IOCB_AXOP_ATOMIC_CAS} |=>
+      atomic_in_link && rt_free_index == $past(rt_free_index))
+  else $error("%m: read free-list head changed under an atomic");
+
+  read_held_by_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_link_valid && atomic_in_link |-> !s_rline_ready)
+  else $error("%m: read line taken while the read link stage waits for an atomic");
 
   // TRACKER INPUTS
   retire_live :
@@ -224,6 +299,7 @@ bind iocb_order_table iocb_order_table_checker #(
     .s_wline_id(s_wline_id),
     .s_wline_tag(s_wline_tag),
     .s_wline_opcode(s_wline_opcode),
+    .s_wline_rtype(s_wline_rtype),
     .s_wline_line(s_wline_line),
     .s_wline_stamp(s_wline_stamp),
     .s_wline_index(s_wline_index),
@@ -231,9 +307,21 @@ bind iocb_order_table iocb_order_table_checker #(
     .s_rline_ready(s_rline_ready),
     .s_rline_id(s_rline_id),
     .s_rline_tag(s_rline_tag),
+    .s_rline_ido(s_rline_ido),
+    .s_rline_rtype(s_rline_rtype),
     .s_rline_line(s_rline_line),
     .s_rline_stamp(s_rline_stamp),
     .s_read_frontier(s_read_frontier),
+    .wkey_id(wkey_id_reg[ID_WIDTH-1:0]),
+    .wkey_tag(wkey_tag_reg[IOCB_TAG_WIDTH-1:0]),
+    .wkey_line(wkey_line_reg[ADDR_WIDTH-IOCB_LINE_OFFSET-1:0]),
+    .wkey_opcode(wkey_opcode_reg),
+    .wkey_rtype(wkey_rtype_reg),
+    .rkey_id(rkey_id_reg[ID_WIDTH-1:0]),
+    .rkey_tag(rkey_tag_reg[IOCB_TAG_WIDTH-1:0]),
+    .rkey_ido(rkey_ido_reg[0]),
+    .rkey_line(rkey_line_reg[ADDR_WIDTH-IOCB_LINE_OFFSET-1:0]),
+    .rkey_stamp(rkey_stamp_reg[IOCB_STAMP_WIDTH-1:0]),
     .wt_free_valid(wt_free_valid),
     .wt_free_index(wt_free_index),
     .wt_alloc_valid(wt_alloc_valid),
@@ -256,5 +344,7 @@ bind iocb_order_table iocb_order_table_checker #(
     .entry_succ_index(entry_succ_index),
     .entry_tail(entry_tail),
     .link_write_live(link_write_live),
-    .link_write_index_reg(link_write_index_reg)
+    .link_write_index_reg(link_write_index_reg),
+    .atomic_in_link(atomic_in_link),
+    .read_link_valid(read_link_valid)
 );
