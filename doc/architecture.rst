@@ -219,10 +219,14 @@ Link
 The write hits give, per list (ID, ID and tag, line), the tail that the new
 write goes behind. Two bypasses stand in for writes that are not yet rows:
 
-* the write in L during T was linked at the end of T, so it is the new write's
-  predecessor when its key matched that write in T,
+* the write in L during T is linked only at the end of T. It is the new
+  write's predecessor when their keys match, and the read's wait or line
+  pointer when their keys match and its stamp is lower than the read's,
 * a read taken in the same cycle as a write takes that write as its wait or
   line pointer when the keys match and the write's stamp is lower.
+
+Both bypasses are qualified by the take of a write that pulses ``wt_alloc``.
+A barrier never becomes a row, so it is never a bypass candidate.
 
 If the answer is the write whose unlink is pending in L, the link steps to
 that write's predecessor. The new row is written at the end of L, and the row
@@ -245,11 +249,13 @@ once. The rows unlink the write one cycle after the retire. The eligibility
 registers are loaded from the next state of each row, so a retire in cycle
 ``c`` shows in ``wt_may_request``, ``wt_may_commit``, ``rt_may_issue`` and
 ``rt_order_point`` in cycle ``c + 2``, one cycle later than a link. The commit
-chain does not wait for that. A write that is neither relaxed nor behind
-another write on its wait list keeps its chain successor on that list valid
-whatever its predecessors, because it can only commit once all of them have
-committed. Writes chain on the other list only while they have no
-predecessor there. So a chain of one stream commits one write per cycle.
+chain does not wait for that. A write chains only to its successor on a
+list that the successor waits on, and only if the successor is not relaxed.
+When that list is also the write's own wait list and the write is not
+relaxed, the chain bit does not look at the write's predecessors, because the
+write commits only after every older write of that list has committed.
+Otherwise the write needs no predecessor on that list. So a chain of one
+stream commits one write per cycle.
 
 A retire of the write that a new line finds meets the line in one of these
 stages:
@@ -265,9 +271,11 @@ stages:
 Barriers, device order and atomics
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A barrier is taken even with no free write tracker and waits in L until the
-last write allocated before it shows on ``wt_busy`` and a barrier entry is
-free. Writes are held while a barrier is in L, also in the cycle it leaves,
+A barrier is taken even with no free write tracker and waits in L while a
+barrier entry is missing or the last ``wt_alloc`` has not yet shown on
+``wt_busy``. The second condition is a reset flag that ``wt_alloc`` sets and
+the first busy bit of that tracker clears, so a barrier never waits for a
+write that has already retired. Writes are held while a barrier is in L, also in the cycle it leaves,
 so ``bar_alloc`` and ``wt_alloc`` never pulse together. A barrier in L is not
 a bypass candidate.
 
@@ -293,7 +301,9 @@ Every valid, take, hit, pending and eligibility register is reset. The key
 copies and the link fields are not, because every use is qualified by a reset
 take. A reset in mid-traffic drops whatever is in K, T, L and A together with
 the trackers and the front end, and the first line after reset is compared
-against an empty table.
+against an empty table. The home forgets the bridge's ownership when it sees
+the link drop (interface specification, section Reset), so no line is left
+owned without a tracker.
 
 Every write and read entry is one module. An entry gets its own index on a
 port tied at the instance, and the table decodes the link, predecessor,

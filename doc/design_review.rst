@@ -205,6 +205,72 @@ Plan review
        model checks the snoop credit rule and the answer bound),
        top_case_s6_small and _mid
 
+Allocation pipeline review
+--------------------------
+
+The registered allocation pipeline (architecture, section Allocation) was
+worked through concrete cases before it was built. The RTL already behaved
+as fixed in cases A1, A2, A3 and A5, and the text of the pipeline was
+corrected to say so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 32 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - On ID 0, W1 (tag 1, IDO), W2 (tag 2), W3 (tag 3, IDO) and W4 (tag 3)
+       are strict. W3 and W4 are granted long before W1 and W2. W3 has no
+       predecessor on its own list, so read literally the chain rule lets W4
+       commit right after W3 and pass W2.
+     - high
+     - A write chains only to a successor that waits on the same list. The
+       predecessors are ignored only when that list is also the committing
+       write's own wait list. W3 waits on its tag list and W4 on the ID
+       list, so W3 keeps no chain to W4.
+     - order_table_directed_small and order_table_directed_mid (chain
+       across tags case)
+   * - A2
+     - A barrier taken long after the last write, or as the first write
+       after reset, waits for a busy bit that the retired write will never
+       set again, and every later write hangs.
+     - high
+     - The barrier waits only while the last ``wt_alloc`` has not yet shown
+       on ``wt_busy``, a reset flag that the first busy bit clears.
+     - order_table_directed_small and order_table_directed_mid (barrier
+       after idle case), order_table_barrier_small and _mid
+   * - A3
+     - A read and a barrier of its line are taken in one cycle. The
+       same-cycle bypass points the read at the write tracker index offered
+       with the barrier, which the barrier never uses.
+     - high
+     - Both bypasses are qualified by the take of a write that pulses
+       ``wt_alloc``.
+     - order_table_directed_small and order_table_directed_mid (barrier
+       with read case)
+   * - A4
+     - The bridge is reset in mid-traffic while the home records it as the
+       owner of a granted line, and the line is left owned without a
+       tracker.
+     - high
+     - No change. The home treats the bridge as holding no line once the
+       link drops (interface specification, sections Reset and home
+       obligations), and reset drops the link.
+     - top_reset_small, top_reset_mid
+   * - A5
+     - Write M (ID 0, line X) is in the link stage during the transfer of
+       read R (ID 1, line X). M is not a row yet, and only the write's
+       bypass was described, so R would issue before M commits.
+     - medium
+     - The read key is also compared with the write in the link stage, and
+       that write is the read's wait or line pointer when it is older.
+     - order_table_directed_small and order_table_directed_mid (read behind
+       link case)
+
 Protocol model findings
 -----------------------
 
