@@ -99,6 +99,47 @@ module tb_order_table #(
   logic [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] wt_tag_flat;
   logic [READ_TRACKERS*ID_WIDTH-1:0] rt_id_flat;
   logic [READ_TRACKERS*IOCB_TAG_WIDTH-1:0] rt_tag_flat;
+  logic [ID_WIDTH-1:0] wt_alloc_id;
+  logic [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
+  logic [ID_WIDTH-1:0] rt_alloc_id;
+  logic [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
+  logic rt_alloc_may_issue;
+  logic rt_alloc_order_point;
+
+  // LINE REGISTER MODEL
+  // The lines are offered from a register as the front end does, and the
+  // key ports carry what that register takes at the next edge. The traffic
+  // below fills the stage in front of it.
+  logic p_wline_valid;
+  logic [ID_WIDTH-1:0] p_wline_id;
+  logic [IOCB_TAG_WIDTH-1:0] p_wline_tag;
+  logic p_wline_relaxed;
+  logic p_wline_ido;
+  logic p_wline_poison;
+  logic p_wline_nosnoop;
+  logic [IOCB_OPCODE_WIDTH-1:0] p_wline_opcode;
+  logic [R_INDEX_WIDTH-1:0] p_wline_rbidx;
+  logic [IOCB_RTYPE_WIDTH-1:0] p_wline_rtype;
+  logic [LINE_ADDR_WIDTH-1:0] p_wline_line;
+  logic [IOCB_STAMP_WIDTH-1:0] p_wline_stamp;
+  logic [B_INDEX_WIDTH-1:0] p_wline_bidx;
+  logic p_rline_valid;
+  logic [ID_WIDTH-1:0] p_rline_id;
+  logic [IOCB_TAG_WIDTH-1:0] p_rline_tag;
+  logic p_rline_relaxed;
+  logic p_rline_ido;
+  logic p_rline_nosnoop;
+  logic [IOCB_OPCODE_WIDTH-1:0] p_rline_opcode;
+  logic [IOCB_RTYPE_WIDTH-1:0] p_rline_rtype;
+  logic [LINE_ADDR_WIDTH-1:0] p_rline_line;
+  logic [IOCB_LINE_BYTES-1:0] p_rline_mask;
+  logic [IOCB_STAMP_WIDTH-1:0] p_rline_stamp;
+  logic [R_INDEX_WIDTH-1:0] p_rline_rbidx;
+  logic wline_load;
+  logic rline_load;
+
+  assign wline_load = !s_wline_valid || s_wline_ready;
+  assign rline_load = !s_rline_valid || s_rline_ready;
 
   iocb_order_table #(
       .ADDR_WIDTH(ADDR_WIDTH),
@@ -110,6 +151,19 @@ module tb_order_table #(
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .s_wkey_load(wline_load),
+      .s_wkey_id(p_wline_id),
+      .s_wkey_tag(p_wline_tag),
+      .s_wkey_line(p_wline_line),
+      .s_wkey_opcode(p_wline_opcode),
+      .s_wkey_rtype(p_wline_rtype),
+      .s_wkey_stamp(wline_load ? p_wline_stamp : s_wline_stamp),
+      .s_rkey_load(rline_load),
+      .s_rkey_id(p_rline_id),
+      .s_rkey_tag(p_rline_tag),
+      .s_rkey_ido(p_rline_ido),
+      .s_rkey_line(p_rline_line),
+      .s_rkey_stamp(p_rline_stamp),
       .s_wline_valid(s_wline_valid),
       .s_wline_ready(s_wline_ready),
       .s_wline_id(s_wline_id),
@@ -152,6 +206,8 @@ module tb_order_table #(
       .wt_alloc_poison(wt_alloc_poison),
       .wt_alloc_bidx(wt_alloc_bidx),
       .wt_alloc_rt_index(wt_alloc_rt_index),
+      .wt_alloc_id(wt_alloc_id),
+      .wt_alloc_tag(wt_alloc_tag),
       .bar_alloc_valid(bar_alloc_valid),
       .bar_alloc_bidx(bar_alloc_bidx),
       .bar_bdone_valid(bar_bdone_valid),
@@ -167,6 +223,10 @@ module tb_order_table #(
       .rt_alloc_mask(rt_alloc_mask),
       .rt_alloc_rbidx(rt_alloc_rbidx),
       .rt_alloc_wt_index(rt_alloc_wt_index),
+      .rt_alloc_id(rt_alloc_id),
+      .rt_alloc_tag(rt_alloc_tag),
+      .rt_alloc_may_issue(rt_alloc_may_issue),
+      .rt_alloc_order_point(rt_alloc_order_point),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),
@@ -177,7 +237,6 @@ module tb_order_table #(
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
       .rt_may_issue(rt_may_issue),
-      .rt_may_issue_stored(),
       .rt_order_point(rt_order_point),
       .wt_id_flat(wt_id_flat),
       .wt_tag_flat(wt_tag_flat),
@@ -224,8 +283,12 @@ module tb_order_table #(
   order_model model;
   burst_item write_bursts[$];
   burst_item read_bursts[$];
-  burst_item write_line_burst;
+  burst_item write_line_burst;  // on s_wline
   burst_item read_line_burst;
+  burst_item pre_write_burst;  // in the stage before the line register
+  burst_item pre_read_burst;
+  write_record atomic_pending;  // atomic taken in the last cycle
+  int atomic_rt_index;
   write_record tracker_write[WRITE_TRACKERS];
   longint write_freed_cycle[WRITE_TRACKERS];
   read_record tracker_read[READ_TRACKERS];
@@ -396,30 +459,72 @@ module tb_order_table #(
   endfunction
 
   // EXPECTED ELIGIBILITY
-  task automatic check_eligibility();
-    write_record chains[WRITE_TRACKERS][$];
-    foreach (model.writes[position]) begin
-      write_record successor;
-      write_record source;
-      successor = model.writes[position];
-      if (successor.transfer_cycle <= cycle - 2) begin
-        source = model.chain_source(successor);
-        if (source != null) chains[source.index].push_back(successor);
+  // The outputs are registers of the linked state, so a write transferred in
+  // cycle t shows from t + 2 and a retire in cycle t until t + 1. A write that
+  // waits on a list and is not relaxed keeps its chain successor there
+  // whatever its predecessors. Writes chain on the other list only without a
+  // predecessor there.
+  function automatic void expected_chain(write_record write, ref write_record view[$],
+                                         output bit valid, output int index);
+    write_record id_succ;
+    write_record tag_succ;
+    bit id_pred;
+    bit tag_pred;
+    bit id_ok;
+    bit tag_ok;
+    bit after;
+    id_succ = null;
+    tag_succ = null;
+    id_pred = 1'b0;
+    tag_pred = 1'b0;
+    after = 1'b0;
+    foreach (view[position]) begin
+      write_record other;
+      other = view[position];
+      if (other == write) begin
+        after = 1'b1;
+      end else if (other.transfer_cycle <= cycle - 2 && other.id == write.id) begin
+        if (!after) begin
+          id_pred = 1'b1;
+          if (other.tag == write.tag) tag_pred = 1'b1;
+        end else begin
+          if (id_succ == null) id_succ = other;
+          if (tag_succ == null && other.tag == write.tag) tag_succ = other;
+        end
       end
     end
+    id_ok = id_succ != null && !id_succ.ido && !id_succ.relaxed &&
+        (!id_pred || (!write.ido && !write.relaxed));
+    tag_ok = tag_succ != null && tag_succ.ido && !tag_succ.relaxed &&
+        (!tag_pred || (write.ido && !write.relaxed));
+    valid = id_ok || tag_ok;
+    index = id_ok ? id_succ.index : tag_ok ? tag_succ.index : 0;
+  endfunction
+
+  task automatic check_eligibility();
+    write_record view[$];
+    model.visible(cycle - 1, view);
 
     for (int index = 0; index < WRITE_TRACKERS; index++) begin
       write_record write;
       bit expect_request;
       bit expect_commit;
-      bit chain_found;
+      bit expect_chain;
       int chain_index;
-      write = tracker_write[index];
+      write = null;
+      foreach (view[position]) begin
+        if (view[position].index == index && view[position].transfer_cycle <= cycle - 2) begin
+          write = view[position];
+        end
+      end
       expect_request = 1'b0;
       expect_commit = 1'b0;
-      if (write != null && write.transfer_cycle <= cycle - 2) begin
-        expect_request = model.may_request(write) && !blocked_last[index];
-        expect_commit = model.may_commit(write) && !blocked_last[index];
+      expect_chain = 1'b0;
+      chain_index = 0;
+      if (write != null) begin
+        expect_request = model.may_request_at(write, cycle - 1) && !blocked_last[index];
+        expect_commit = model.may_commit_at(write, cycle - 1) && !blocked_last[index];
+        expected_chain(write, view, expect_chain, chain_index);
       end
       checks += 3;
       if (wt_may_request[index] !== expect_request) begin
@@ -430,47 +535,46 @@ module tb_order_table #(
         fail($sformatf("write tracker %0d may_commit %b, expected %b", index,
                        wt_may_commit[index], expect_commit));
       end
-      if (wt_chain_valid[index] !== (chains[index].size() > 0)) begin
-        fail($sformatf("write tracker %0d chain_valid %b with %0d successors", index,
-                       wt_chain_valid[index], chains[index].size()));
-      end
-      if (wt_chain_valid[index] === 1'b1 && chains[index].size() > 0) begin
-        chain_index = int'(wt_chain_index_flat[index*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
-        chain_found = 1'b0;
-        foreach (chains[index][position]) begin
-          if (chains[index][position].index == chain_index) chain_found = 1'b1;
-        end
-        if (!chain_found) begin
-          fail($sformatf("write tracker %0d chains to %0d, not a successor", index, chain_index));
-        end
+      if (wt_chain_valid[index] !== expect_chain) begin
+        fail($sformatf("write tracker %0d chain_valid %b, expected %b", index,
+                       wt_chain_valid[index], expect_chain));
+      end else if (expect_chain &&
+                   int'(wt_chain_index_flat[index*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]) != chain_index) begin
+        fail($sformatf("write tracker %0d chains to %0d, expected %0d", index,
+                       wt_chain_index_flat[index*WT_INDEX_WIDTH+:WT_INDEX_WIDTH], chain_index));
       end
     end
 
+    // A read entry is written one cycle after rt_alloc.
     for (int index = 0; index < READ_TRACKERS; index++) begin
       read_record read;
       read = tracker_read[index];
-      if (read != null && read.alloc_cycle < cycle) begin
+      if (read != null && read.alloc_cycle < cycle - 1) begin
         checks += 2;
-        if (rt_may_issue[index] !== model.may_issue(read)) begin
+        if (rt_may_issue[index] !== model.may_issue_at(read, cycle - 1)) begin
           fail($sformatf("read tracker %0d may_issue %b, expected %b", index, rt_may_issue[index],
-                         model.may_issue(read)));
+                         model.may_issue_at(read, cycle - 1)));
         end
-        if (rt_order_point[index] !== model.order_point(read)) begin
+        if (rt_order_point[index] !== model.order_point_at(read, cycle - 1)) begin
           fail($sformatf("read tracker %0d order_point %b, expected %b", index,
-                         rt_order_point[index], model.order_point(read)));
+                         rt_order_point[index], model.order_point_at(read, cycle - 1)));
         end
       end
     end
   endtask
 
-  // The table may hold a write line only for a barrier still waiting and for
-  // a device write behind an older device read.
+  // The table may hold a write line only for a barrier still waiting, for a
+  // device write behind a device read in the read link stage and for an
+  // atomic that would meet a read at the read free list. A read waits while
+  // the read link stage is held by an atomic.
   task automatic check_ready();
     bit barrier;
     bit atomic;
     bit device_hold;
     bit expect_ready;
-    expect_true(s_rline_ready === rt_free_valid, "read line ready differs from a free read tracker");
+    expect_true(s_rline_ready === (rt_free_valid &&
+                                   !(reads_waiting.size() > 0 && atomic_pending != null)),
+                "read line ready differs from the expected");
     if (s_wline_valid) begin
       barrier = s_wline_opcode == IOCB_AXOP_BARRIER;
       atomic = is_atomic(s_wline_opcode);
@@ -479,16 +583,10 @@ module tb_order_table #(
         foreach (reads_waiting[position]) begin
           if (reads_waiting[position].source.rtype == IOCB_RTYPE_DEVICE) device_hold = 1'b1;
         end
-        if (s_rline_valid && s_rline_ready && s_rline_rtype == IOCB_RTYPE_DEVICE &&
-            read_line_burst.stamp < write_line_burst.stamp) begin
-          device_hold = 1'b1;
-        end
       end
-      // An atomic also takes the free read tracker, so a read in the link
-      // stage holds it back.
       expect_ready = barrier ? !(barriers_waiting.size() > 0 && !bar_alloc_valid) :
           (wt_free_valid && !device_hold && barriers_waiting.size() == 0 &&
-           (!atomic || (rt_free_valid && reads_waiting.size() == 0)));
+           (!atomic || (rt_free_valid && reads_waiting.size() == 0 && atomic_pending == null)));
       expect_true(s_wline_ready === expect_ready, "write line ready differs from the expected");
     end
   endtask
@@ -554,17 +652,22 @@ module tb_order_table #(
         opcode == IOCB_AXOP_ATOMIC_CAS;
   endfunction
 
-  // The read tracker of an atomic is allocated with its write and is never
-  // ordered, so it is kept out of the model's reads.
+  // The read tracker of an atomic is allocated in the cycle after its write
+  // and is never ordered, so it is kept out of the model's reads.
   task automatic take_atomic_read(write_record write);
     read_record read;
     int index;
     index = int'(rt_free_index);
     expect_true(rt_free_valid && rt_alloc_valid === 1'b1 && rt_alloc_index === rt_free_index &&
-                tracker_read[index] == null && wt_alloc_rt_index === rt_free_index &&
-                rt_alloc_wt_index === wt_free_index, "atomic without its read tracker");
-    expect_true(rt_alloc_line === s_wline_line && rt_alloc_opcode === s_wline_opcode &&
-                rt_alloc_relaxed === 1'b1 && rt_alloc_rbidx === s_wline_rbidx,
+                tracker_read[index] == null && index == atomic_rt_index &&
+                rt_alloc_wt_index === write.index[WT_INDEX_WIDTH-1:0],
+                "atomic without its read tracker");
+    expect_true(rt_alloc_line === write.line[LINE_ADDR_WIDTH-1:0] &&
+                rt_alloc_opcode === write.source.opcode[IOCB_OPCODE_WIDTH-1:0] &&
+                rt_alloc_relaxed === 1'b1 &&
+                rt_alloc_rbidx === write.source.buffer_index[R_INDEX_WIDTH-1:0] &&
+                rt_alloc_id === write.id[ID_WIDTH-1:0] && rt_alloc_tag === write.tag[IOCB_TAG_WIDTH-1:0] &&
+                rt_alloc_may_issue === 1'b1 && rt_alloc_order_point === 1'b1,
                 "atomic read tracker fields differ from the line");
     read = new();
     read.serial = next_serial++;
@@ -603,7 +706,8 @@ module tb_order_table #(
                   s_wline_index === wt_free_index, "write allocation missing or on the wrong tracker");
       expect_true(wt_alloc_line === s_wline_line && wt_alloc_opcode === s_wline_opcode &&
                   wt_alloc_rtype === s_wline_rtype && wt_alloc_nosnoop === s_wline_nosnoop &&
-                  wt_alloc_poison === s_wline_poison && wt_alloc_bidx === s_wline_bidx,
+                  wt_alloc_poison === s_wline_poison && wt_alloc_bidx === s_wline_bidx &&
+                  wt_alloc_id === s_wline_id && wt_alloc_tag === s_wline_tag,
                   "write allocation fields differ from the line");
       expect_true(barriers_waiting.size() == 0, "write allocated ahead of an earlier barrier");
       write = new();
@@ -624,7 +728,12 @@ module tb_order_table #(
       burst.writes.push_back(write);
       tracker_write[index] = write;
       wt_line_flat[index*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= write.line[LINE_ADDR_WIDTH-1:0];
-      if (is_atomic(s_wline_opcode)) take_atomic_read(write);
+      if (is_atomic(s_wline_opcode)) begin
+        expect_true(rt_free_valid && wt_alloc_rt_index === rt_free_index,
+                    "atomic without a free read tracker");
+        atomic_pending = write;
+        atomic_rt_index = int'(rt_free_index);
+      end
       if (burst.rtype == IOCB_RTYPE_DEVICE) check_device_order(burst.stamp);
     end
     burst.handed++;
@@ -679,12 +788,14 @@ module tb_order_table #(
                 rt_alloc_mask === line_mask(read.line) &&
                 rt_alloc_rbidx === read.source.buffer_index[R_INDEX_WIDTH-1:0],
                 "read allocation fields differ from the line");
-    expect_true(rt_may_issue[index] === model.may_issue(read),
-                $sformatf("read tracker %0d may_issue %b in its allocation cycle, expected %b",
-                          index, rt_may_issue[index], model.may_issue(read)));
-    expect_true(rt_order_point[index] === model.order_point(read),
-                $sformatf("read tracker %0d order_point %b in its allocation cycle, expected %b",
-                          index, rt_order_point[index], model.order_point(read)));
+    expect_true(rt_alloc_id === read.id[ID_WIDTH-1:0] && rt_alloc_tag === read.tag[IOCB_TAG_WIDTH-1:0],
+                "read allocation ID or tag differs from the line");
+    expect_true(rt_alloc_may_issue === model.may_issue_at(read, cycle),
+                $sformatf("read tracker %0d may_issue %b with its allocation, expected %b",
+                          index, rt_alloc_may_issue, model.may_issue_at(read, cycle)));
+    expect_true(rt_alloc_order_point === model.order_point_at(read, cycle),
+                $sformatf("read tracker %0d order_point %b with its allocation, expected %b",
+                          index, rt_alloc_order_point, model.order_point_at(read, cycle)));
     read.index = index;
     read.alloc_cycle = cycle;
     tracker_read[index] = read;
@@ -703,7 +814,7 @@ module tb_order_table #(
     expect_true(wt_id_flat[index*ID_WIDTH+:ID_WIDTH] === write.id[ID_WIDTH-1:0] &&
                 wt_tag_flat[index*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] === write.tag[IOCB_TAG_WIDTH-1:0],
                 "write ID or tag export differs");
-    model.retire(write);
+    model.retire(write, cycle);
     tracker_write[index] = null;
     write_freed_cycle[index] = cycle;
     wt_busy[index] <= 1'b0;
@@ -822,7 +933,8 @@ module tb_order_table #(
   task automatic plan_read_frees();
     for (int index = 0; index < READ_TRACKERS; index++) begin
       if (tracker_read[index] != null && tracker_read[index].free_cycle < 0 &&
-          rt_may_issue[index] && rt_order_point[index]) begin
+          tracker_read[index].alloc_cycle < cycle - 1 && rt_may_issue[index] &&
+          rt_order_point[index]) begin
         tracker_read[index].free_cycle = cycle + 1 + longint'($urandom_range(read_free_delay_max, 0));
       end
     end
@@ -877,53 +989,96 @@ module tb_order_table #(
     return number[IOCB_STAMP_WIDTH-1:0];
   endfunction
 
+  // The next burst with a line not yet given to the line register model.
+  function automatic burst_item next_to_present(ref burst_item bursts[$]);
+    foreach (bursts[position]) begin
+      if (bursts[position].presented < bursts[position].lines.size()) return bursts[position];
+    end
+    return null;
+  endfunction
+
   task automatic present_lines(bit write_take, bit read_take);
     burst_item burst;
     longint line;
+
+    // line registers
     if (!s_wline_valid || write_take) begin
-      s_wline_valid <= 1'b0;
-      write_line_burst = null;
-      if (write_gate && write_bursts.size() > 0 && percent() >= write_gap_percent &&
-          write_may_go(write_bursts[0])) begin
-        burst = write_bursts[0];
-        line = burst.lines[burst.handed];
-        write_line_burst = burst;
-        s_wline_valid <= 1'b1;
-        s_wline_id <= burst.id[ID_WIDTH-1:0];
-        s_wline_tag <= burst.tag[IOCB_TAG_WIDTH-1:0];
-        s_wline_relaxed <= burst.relaxed;
-        s_wline_ido <= burst.ido;
-        s_wline_poison <= burst.poison;
-        s_wline_nosnoop <= burst.nosnoop;
-        s_wline_opcode <= burst.opcode[IOCB_OPCODE_WIDTH-1:0];
-        s_wline_rtype <= burst.rtype[IOCB_RTYPE_WIDTH-1:0];
-        s_wline_line <= line[LINE_ADDR_WIDTH-1:0];
-        s_wline_stamp <= burst.read_number[IOCB_STAMP_WIDTH-1:0];
-        s_wline_bidx <= burst.buffer_index[B_INDEX_WIDTH-1:0];
-        s_wline_rbidx <= burst.buffer_index[R_INDEX_WIDTH-1:0];
+      s_wline_valid <= p_wline_valid;
+      s_wline_id <= p_wline_id;
+      s_wline_tag <= p_wline_tag;
+      s_wline_relaxed <= p_wline_relaxed;
+      s_wline_ido <= p_wline_ido;
+      s_wline_poison <= p_wline_poison;
+      s_wline_nosnoop <= p_wline_nosnoop;
+      s_wline_opcode <= p_wline_opcode;
+      s_wline_rtype <= p_wline_rtype;
+      s_wline_line <= p_wline_line;
+      s_wline_stamp <= p_wline_stamp;
+      s_wline_bidx <= p_wline_bidx;
+      s_wline_rbidx <= p_wline_rbidx;
+      write_line_burst = p_wline_valid ? pre_write_burst : null;
+      if (p_wline_valid) pre_write_burst = null;
+    end
+    if (!s_rline_valid || read_take) begin
+      s_rline_valid <= p_rline_valid;
+      s_rline_id <= p_rline_id;
+      s_rline_tag <= p_rline_tag;
+      s_rline_relaxed <= p_rline_relaxed;
+      s_rline_ido <= p_rline_ido;
+      s_rline_nosnoop <= p_rline_nosnoop;
+      s_rline_opcode <= p_rline_opcode;
+      s_rline_rtype <= p_rline_rtype;
+      s_rline_line <= p_rline_line;
+      s_rline_mask <= p_rline_mask;
+      s_rline_stamp <= p_rline_stamp;
+      s_rline_rbidx <= p_rline_rbidx;
+      read_line_burst = p_rline_valid ? pre_read_burst : null;
+      if (p_rline_valid) pre_read_burst = null;
+    end
+
+    // stage in front of them
+    if (pre_write_burst == null) begin
+      p_wline_valid <= 1'b0;
+      burst = next_to_present(write_bursts);
+      if (write_gate && burst != null && percent() >= write_gap_percent && write_may_go(burst)) begin
+        line = burst.lines[burst.presented];
+        burst.presented++;
+        pre_write_burst = burst;
+        p_wline_valid <= 1'b1;
+        p_wline_id <= burst.id[ID_WIDTH-1:0];
+        p_wline_tag <= burst.tag[IOCB_TAG_WIDTH-1:0];
+        p_wline_relaxed <= burst.relaxed;
+        p_wline_ido <= burst.ido;
+        p_wline_poison <= burst.poison;
+        p_wline_nosnoop <= burst.nosnoop;
+        p_wline_opcode <= burst.opcode[IOCB_OPCODE_WIDTH-1:0];
+        p_wline_rtype <= burst.rtype[IOCB_RTYPE_WIDTH-1:0];
+        p_wline_line <= line[LINE_ADDR_WIDTH-1:0];
+        p_wline_stamp <= burst.read_number[IOCB_STAMP_WIDTH-1:0];
+        p_wline_bidx <= burst.buffer_index[B_INDEX_WIDTH-1:0];
+        p_wline_rbidx <= burst.buffer_index[R_INDEX_WIDTH-1:0];
       end
     end
 
-    if (!s_rline_valid || read_take) begin
-      s_rline_valid <= 1'b0;
-      read_line_burst = null;
-      if (read_gate && read_bursts.size() > 0 && percent() >= read_gap_percent &&
-          read_may_go(read_bursts[0])) begin
-        burst = read_bursts[0];
-        line = burst.lines[burst.handed];
-        read_line_burst = burst;
-        s_rline_valid <= 1'b1;
-        s_rline_id <= burst.id[ID_WIDTH-1:0];
-        s_rline_tag <= burst.tag[IOCB_TAG_WIDTH-1:0];
-        s_rline_relaxed <= burst.relaxed;
-        s_rline_ido <= burst.ido;
-        s_rline_nosnoop <= burst.nosnoop;
-        s_rline_opcode <= burst.opcode[IOCB_OPCODE_WIDTH-1:0];
-        s_rline_rtype <= burst.rtype[IOCB_RTYPE_WIDTH-1:0];
-        s_rline_line <= line[LINE_ADDR_WIDTH-1:0];
-        s_rline_mask <= line_mask(line);
-        s_rline_stamp <= burst.read_number[IOCB_STAMP_WIDTH-1:0];
-        s_rline_rbidx <= burst.buffer_index[R_INDEX_WIDTH-1:0];
+    if (pre_read_burst == null) begin
+      p_rline_valid <= 1'b0;
+      burst = next_to_present(read_bursts);
+      if (read_gate && burst != null && percent() >= read_gap_percent && read_may_go(burst)) begin
+        line = burst.lines[burst.presented];
+        burst.presented++;
+        pre_read_burst = burst;
+        p_rline_valid <= 1'b1;
+        p_rline_id <= burst.id[ID_WIDTH-1:0];
+        p_rline_tag <= burst.tag[IOCB_TAG_WIDTH-1:0];
+        p_rline_relaxed <= burst.relaxed;
+        p_rline_ido <= burst.ido;
+        p_rline_nosnoop <= burst.nosnoop;
+        p_rline_opcode <= burst.opcode[IOCB_OPCODE_WIDTH-1:0];
+        p_rline_rtype <= burst.rtype[IOCB_RTYPE_WIDTH-1:0];
+        p_rline_line <= line[LINE_ADDR_WIDTH-1:0];
+        p_rline_mask <= line_mask(line);
+        p_rline_stamp <= burst.read_number[IOCB_STAMP_WIDTH-1:0];
+        p_rline_rbidx <= burst.buffer_index[R_INDEX_WIDTH-1:0];
       end
     end
 
@@ -935,6 +1090,7 @@ module tb_order_table #(
   task automatic environment_step();
     bit write_take;
     bit read_take;
+    write_record atomic_now;
     write_take = s_wline_valid && s_wline_ready;
     read_take = s_rline_valid && s_rline_ready;
     retired_now = 1'b0;
@@ -946,11 +1102,17 @@ module tb_order_table #(
     check_barrier_alloc();
     expect_true(!(bar_alloc_valid && wt_alloc_valid), "write allocated with a barrier");
 
+    atomic_now = atomic_pending;
+    atomic_pending = null;
     if (bar_alloc_valid) take_barrier_alloc();
     if (write_take) take_write_line();
     else expect_true(!wt_alloc_valid, "write allocation without a write line");
     if (read_take) take_read_line();
-    if (rt_alloc_valid && !(write_take && is_atomic(s_wline_opcode))) take_read_alloc();
+    if (atomic_now != null) begin
+      take_atomic_read(atomic_now);
+    end else if (rt_alloc_valid) begin
+      take_read_alloc();
+    end
     if (wt_retire_valid) take_retire();
     raise_busy();
     release_reads();
@@ -1004,6 +1166,11 @@ module tb_order_table #(
     device_cycle = -1;
     s_wline_valid = 1'b0;
     s_rline_valid = 1'b0;
+    p_wline_valid = 1'b0;
+    p_rline_valid = 1'b0;
+    pre_write_burst = null;
+    pre_read_burst = null;
+    atomic_pending = null;
     s_read_frontier = read_frontier();
     wt_free_valid = 1'b0;
     wt_free_index = '0;
@@ -1047,7 +1214,7 @@ module tb_order_table #(
   task automatic wait_allocated(burst_item burst);
     wait_handed(burst);
     while (burst.reads[burst.reads.size()-1].index < 0) @(negedge clk);
-    @(negedge clk);
+    repeat (2) @(negedge clk);
   endtask
 
   task automatic wait_retired(burst_item burst);
@@ -1067,7 +1234,8 @@ module tb_order_table #(
   endtask
 
   function automatic bit quiet();
-    if (write_bursts.size() > 0 || read_bursts.size() > 0 || s_wline_valid || s_rline_valid) return 0;
+    if (write_bursts.size() > 0 || read_bursts.size() > 0 || s_wline_valid || s_rline_valid ||
+        p_wline_valid || p_rline_valid) return 0;
     if (model.writes.size() > 0 || reads_waiting.size() > 0 || barriers_waiting.size() > 0) return 0;
     foreach (tracker_read[index]) if (tracker_read[index] != null) return 0;
     return 1;
@@ -1413,10 +1581,18 @@ module tb_order_table #(
     later.hold = 1'b0;
     wait_quiet();
 
-    // read right behind the write in the link stage
+    // read right behind the write in the link stage, closer than the front
+    // end's read hold allows
+    eager_reads = 1'b1;
+    write_gate = 1'b0;
+    read_gate = 1'b0;
     write = add_write(6, 0, 1'b0, 1'b0, LINE_A, 1, 1'b1);
     read = add_read(6, 0, 1'b0, 1'b0, LINE_B, 1);
+    write_gate = 1'b1;
+    wait_cycles(1);
+    read_gate = 1'b1;
     wait_allocated(read);
+    eager_reads = 1'b0;
     expect_true(read.reads[0].transfer_cycle == write.writes[0].transfer_cycle + 1,
                 "stamps: read not handed over right after the write");
     expect_true(!rt_order_point[read_index(read, 0)], "stamps: read passed the write in link");
@@ -1424,12 +1600,14 @@ module tb_order_table #(
     wait_quiet();
   endtask
 
-  // An older device read and a device write handed over together
+  // An older device read and a younger device write, released together. The
+  // front end offers the write only after the read has handed over its lines,
+  // and the table holds it while the read waits in the read link stage.
   task automatic case_device_order();
     burst_item read;
     burst_item write;
     $display("case device_order");
-    eager_reads = 1'b1;
+    eager_reads = 1'b0;
     write_gate = 1'b0;
     read_gate = 1'b0;
     read = add_read(1, 0, 1'b0, 1'b0, LINE_A, 2);
@@ -1517,6 +1695,93 @@ module tb_order_table #(
                 "retire_pending: no read allocated in the cycle after its write retired");
   endtask
 
+  // A tagged write behind an older plain write of its ID keeps no chain to
+  // a plain successor, so that successor never passes the plain write.
+  task automatic case_chain_across_tags();
+    burst_item first;
+    burst_item plain;
+    burst_item tag_write;
+    burst_item last;
+    $display("case chain_across_tags");
+    first = add_write(3, 1, 1'b0, 1'b1, LINE_A, 1, 1'b1);
+    plain = add_write(3, 2, 1'b0, 1'b0, LINE_B, 1, 1'b1);
+    tag_write = add_write(3, 3, 1'b0, 1'b1, LINE_C, 1, 1'b0);
+    last = add_write(3, 3, 1'b0, 1'b0, LINE_D, 1, 1'b0);
+    wait_retired(tag_write);
+    wait_cycles(6);
+    expect_true(last.writes[0].live && plain.writes[0].live,
+                "chain_across_tags: plain write passed an older plain write");
+    expect_true(!wt_chain_valid[write_index(tag_write, 0)] || !tag_write.writes[0].live,
+                "chain_across_tags: tag_write write chains past its ID list");
+    first.hold = 1'b0;
+    plain.hold = 1'b0;
+    wait_quiet();
+  endtask
+
+  // A barrier long after the last write must not wait for that write.
+  task automatic case_barrier_after_idle();
+    burst_item write;
+    burst_item barrier;
+    burst_item behind;
+    $display("case barrier_after_idle");
+    write = add_write(1, 0, 1'b0, 1'b0, LINE_A, 1, 1'b0);
+    wait_retired(write);
+    wait_cycles(40);
+    barrier = add_barrier(2);
+    behind = add_write(2, 0, 1'b0, 1'b0, LINE_B, 1, 1'b0);
+    wait_retired(behind);
+    expect_true(barriers_waiting.size() == 0, "barrier_after_idle: barrier still waiting");
+    wait_quiet();
+  endtask
+
+  // A read taken together with a barrier of its line does not link to the
+  // tracker index offered with the barrier.
+  task automatic case_barrier_with_read();
+    burst_item barrier;
+    burst_item read;
+    burst_item behind;
+    $display("case barrier_with_read");
+    eager_reads = 1'b1;
+    write_gate = 1'b0;
+    read_gate = 1'b0;
+    barrier = add_barrier(2);
+    read = add_read(2, 0, 1'b0, 1'b0, 0, 1);
+    behind = add_write(4, 0, 1'b0, 1'b0, 0, 1, 1'b1);
+    wait_cycles(1);
+    write_gate = 1'b1;
+    read_gate = 1'b1;
+    wait_allocated(read);
+    eager_reads = 1'b0;
+    expect_true(read.reads[0].transfer_cycle == barrier.handed_cycle,
+                "barrier_with_read: lines not handed over together");
+    expect_true(rt_may_issue[read_index(read, 0)] && rt_order_point[read_index(read, 0)],
+                "barrier_with_read: read waits on the barrier's tracker index");
+    behind.hold = 1'b0;
+    wait_quiet();
+  endtask
+
+  // A read of another ID taken while an older write of its line is in the
+  // link stage waits for that write.
+  task automatic case_read_behind_link();
+    burst_item write;
+    burst_item read;
+    $display("case read_behind_link");
+    write_gate = 1'b0;
+    read_gate = 1'b0;
+    write = add_write(5, 0, 1'b0, 1'b0, LINE_E, 1, 1'b1);
+    read = add_read(6, 0, 1'b0, 1'b0, LINE_E, 1);
+    write_gate = 1'b1;
+    wait_cycles(1);
+    read_gate = 1'b1;
+    wait_allocated(read);
+    expect_true(read.reads[0].transfer_cycle == write.writes[0].transfer_cycle + 1,
+                "read_behind_link: read not handed over right after the write");
+    expect_true(!rt_may_issue[read_index(read, 0)],
+                "read_behind_link: read passed the same-line write in the link stage");
+    write.hold = 1'b0;
+    wait_quiet();
+  endtask
+
   task automatic run_retire();
     directed_knobs();
     case_retire_pending();
@@ -1534,6 +1799,10 @@ module tb_order_table #(
     case_chain_rule();
     case_stamps();
     case_device_order();
+    case_chain_across_tags();
+    case_barrier_after_idle();
+    case_barrier_with_read();
+    case_read_behind_link();
     if (WRITE_TRACKERS >= 16) case_throughput();
   endtask
 

@@ -21,6 +21,7 @@ package tb_order_table_pkg;
     bit [IOCB_OPCODE_WIDTH-1:0] opcode;
     longint lines[$];
     int handed;  // lines transferred so far
+    int presented;  // lines given to the line register model
     longint handed_cycle;  // transfer cycle of the latest line
     bit hold;  // ownership is not granted while set
     int grant_latency;
@@ -42,6 +43,7 @@ package tb_order_table_pkg;
     longint transfer_cycle;
     longint busy_cycle;  // first cycle with its wt_busy bit set
     bit live;
+    longint retire_cycle;
     int grant_latency;
     longint request_cycle;
   endclass
@@ -73,6 +75,7 @@ package tb_order_table_pkg;
   // Ordering rules, in acceptance order of the live writes.
   class order_model;
     write_record writes[$];  // live, oldest first
+    write_record recent[$];  // retired, still shown by the registered outputs
 
     function bit on_stream(write_record older, int id, int tag, bit ido);
       return older.id == id && (!ido || older.tag == tag);
@@ -83,7 +86,7 @@ package tb_order_table_pkg;
       writes.push_back(write);
     endfunction
 
-    function void retire(write_record write);
+    function void retire(write_record write, longint now);
       foreach (writes[position]) begin
         if (writes[position] == write) begin
           writes.delete(position);
@@ -91,6 +94,60 @@ package tb_order_table_pkg;
         end
       end
       write.live = 0;
+      write.retire_cycle = now;
+      recent.push_back(write);
+      while (recent.size() > 0 && recent[0].retire_cycle < now - 4) void'(recent.pop_front());
+    endfunction
+
+    // A retire shows in the registered outputs one cycle after its unlink.
+    // A write counts here while it is live or retired at or after horizon.
+    function bit shown(write_record write, longint horizon);
+      return write.live || write.retire_cycle >= horizon;
+    endfunction
+
+    function void visible(longint horizon, ref write_record view[$]);
+      view.delete();
+      foreach (writes[position]) view.push_back(writes[position]);
+      foreach (recent[position]) begin
+        if (recent[position].retire_cycle >= horizon) view.push_back(recent[position]);
+      end
+      view.sort(item) with (item.serial);
+    endfunction
+
+    function bit may_request_at(write_record write, longint horizon);
+      write_record view[$];
+      visible(horizon, view);
+      foreach (view[position]) begin
+        if (view[position] == write) return 1;
+        if (view[position].line == write.line) return 0;
+      end
+      return 0;
+    endfunction
+
+    function bit may_commit_at(write_record write, longint horizon);
+      write_record view[$];
+      if (write.relaxed) return 1;
+      visible(horizon, view);
+      foreach (view[position]) begin
+        if (view[position] == write) return 1;
+        if (on_stream(view[position], write.id, write.tag, write.ido)) return 0;
+      end
+      return 0;
+    endfunction
+
+    function bit may_issue_at(read_record read, longint horizon);
+      foreach (read.line_after[position]) begin
+        if (shown(read.line_after[position], horizon)) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit order_point_at(read_record read, longint horizon);
+      if (read.relaxed) return 1;
+      foreach (read.waits_for[position]) begin
+        if (shown(read.waits_for[position], horizon)) return 0;
+      end
+      return 1;
     endfunction
 
     // Every write or atomic to the same line that is older must be gone.
