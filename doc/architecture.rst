@@ -333,8 +333,9 @@ The commit unit picks one write per cycle in this order:
 * the registered pick of the full picker.
 
 The chain continues to the next non-relaxed write on the ID list (without
-ID-based ordering) or on the ID-and-tag list (with it) when the committing
-write has no predecessor there. The ID list is preferred if both qualify. The
+ID-based ordering) or on the ID-and-tag list (with it). The committing write
+needs no predecessor there, unless that list is its own wait list and it is
+not relaxed (see Allocation). The ID list is preferred if both qualify. The
 chain ignores barrier blocking, because a granted write is never blocked.
 ``wt_retire`` pulses in the commit cycle itself and ``wt_bdone`` one cycle
 later. A device COMPLETION waits in a register and blocks commits for one
@@ -422,7 +423,8 @@ Device order, barriers and errors
 
 The device queue has ``WRITE_TRACKERS + READ_TRACKERS`` entries. Device
 allocations are registered before they enter it, which keeps the ordering
-table's allocation decision off the queue's write enables. A device write and
+table's allocation decision off the queue's write enables. Each group of 16
+queue slots is written from its own copy of those registers. A device write and
 read allocated in one cycle are queued write first. The head is registered,
 and the next device access gets its turn in the cycle after the previous one
 completes. An access allocated into an idle queue gets its turn two cycles
@@ -480,9 +482,10 @@ its path is shared with writes and reads:
   ``line_done`` carries the operand mask (S bytes, or 2S for
   compare-and-swap).
 * The ordering table links it as a write and takes the read free list head
-  in the same transfer cycle (``rt_alloc`` with the atomic's fields,
-  ``wt_alloc_rt_index`` and ``rt_alloc_wt_index`` for the pair). It is
-  ready only while no read is in the link stage.
+  in its link stage (``rt_alloc`` with the atomic's fields from the link
+  registers, ``wt_alloc_rt_index`` in the transfer cycle and
+  ``rt_alloc_wt_index`` for the pair). It is ready only while no read or
+  atomic is in a link stage, and a read taken with it waits one cycle.
 * The write tracker holds it in ``STATE_ATOMIC_WAIT`` until it may request
   and may commit, picks one such atomic per cycle into the device issue slot,
   and sends it through the normal write-back queue as an ATOMIC message on
@@ -597,7 +600,8 @@ watch are these:
 
 * the snoop CAM over 128 write and 256 read tracker lines, compared in stage
   one and qualified in stage two,
-* the allocation compare over the live trackers with the link-stage bypass,
+* the allocation compare of the key copies over the live trackers into the
+  hit registers, and the reduce, bypass and link in the next stage,
 * commit selection (held queue, device turn, chain successor, registered
   pick) into ``wt_commit`` and the snoop engine's same-cycle hold check,
 * the write-back merge after a macro read,
@@ -1341,10 +1345,15 @@ operation with the barrier opcode. Local errors (unmapped, refused) produce no
 line operation, only a burst record with zero lines on ``bburst`` or
 ``rburst``.
 
+Each splitter also drives ``wkey_*`` or ``rkey_*``, the ID, tag, line, stamp
+and class of the line its line register holds after the next edge, with
+``*key_load`` high when the register takes a new line. The ordering table
+keeps its key copies from these. Both readies come from registers.
 ``wline_ready`` is high only while a write tracker is free (or the operation
-is a barrier), and ``wline_index`` gives the allocated write tracker in the
-transfer cycle. The front end then routes the line's W beats to that row.
-``rline_ready`` equals ``rt_free_valid``.
+is a barrier) and no hold applies, and ``wline_index`` gives the allocated
+write tracker in the transfer cycle. The front end then routes the line's W
+beats to that row. ``rline_ready`` is ``rt_free_valid`` unless the read hold
+or an atomic in the link stage holds it.
 
 Acceptance stamps count accepted AR bursts, and an AW takes the stamp of the
 last AR before it, so an AW and an AR accepted in the same cycle take the AW
@@ -1366,7 +1375,10 @@ Allocation
 
 The write and read trackers expose the head of their free lists
 (``*_free_valid``, ``*_free_index``). The ordering table takes a tracker by
-pulsing ``*_alloc_valid`` with the same index and the tracker's fields. A
+pulsing ``*_alloc_valid`` with the same index and the tracker's fields, among
+them the ID and tag (``*_alloc_id``, ``*_alloc_tag``). ``rt_alloc`` also
+carries ``rt_alloc_may_issue`` and ``rt_alloc_order_point``, the read's
+ordering bits in its allocation cycle. A
 tracker freed in cycle ``t`` may be offered again no earlier than cycle
 ``t + 2``, so a compare in flight never sees it reused. The allocation pulses
 also go to the reorder unit (read trackers, for the line order of each burst)
@@ -1376,9 +1388,7 @@ barrier's burst index to the maintenance unit.
 Ordering state
 ~~~~~~~~~~~~~~
 
-The ordering table drives one bit per tracker. The bits come from registers
-through a short correction for the write that retired in the previous cycle,
-whose unlink is still pending.
+The ordering table drives one bit per tracker.
 
 * ``wt_may_request``: no older live write to the same line and no unfinished
   barrier ahead. A write asks for ownership only with this bit set.
@@ -1392,11 +1402,11 @@ whose unlink is still pending.
 * ``rt_order_point``: every older write that the read must not pass has
   committed, or the read is relaxed.
 
-``rt_may_issue`` and ``rt_order_point`` are correct in the ``rt_alloc`` cycle,
-and a write retired in that cycle shows one cycle later. The read trackers
-take ``rt_may_issue_stored``, the same bit without the allocation cycle, so
-that the allocation path stays out of the request pick. A tracker requests
-from its second cycle on, when the two are equal. ``wt_retire`` is the one
+Every bit is a register of the linked state. A write shows from the cycle
+after its link, and a retire in cycle ``c`` shows from ``c + 2``.
+``rt_may_issue`` and ``rt_order_point`` of a read show from the second cycle
+after its ``rt_alloc``, and the read tracker uses ``rt_alloc_may_issue`` and
+``rt_alloc_order_point`` until then. ``wt_retire`` is the one
 retire port. A commit or a device completion unlinks exactly one write per
 cycle. ``wt_id_flat``, ``wt_tag_flat``, ``rt_id_flat`` and
 ``rt_tag_flat`` give the error unit the ID and tag of every tracker.
@@ -1437,10 +1447,10 @@ Read tracker and reorder unit
 
 The read tracker sends snapshot reads on ``rreq`` and takes answers on
 ``rrsp``, ``rregrant`` and ``rdat``. An allocation that may issue goes
-straight to the request register. Each entry makes that bypass decision
-again from its own ``rt_may_issue`` and ``rt_order_point`` bits, and matches
-the allocation against the free-list head register rather than
-``rt_alloc_index``, so no late decision is broadcast to every entry. The
+straight from ``rt_alloc`` to the request register. The entries are written
+one cycle later from a copy of the allocation per group of 16, together with
+that bypass decision and the own-commit and ATOMIC compares of that cycle, so
+no allocation field is broadcast from one register to every entry. The
 own-commit compare runs one cycle after ``wt_commit``. ``rt_ready`` is set when a line's final data is in the read
 data RAM, its ordering point has passed and no replay is pending.
 ``rt_resp_flat`` and ``rt_poison`` qualify it. The reorder unit reads one AXI

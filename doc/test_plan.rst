@@ -22,16 +22,24 @@ Unit testbenches
 
 * Ordering table (``dv/unit/order_table``). Stand-ins for the front end, the
   trackers and the maintenance unit hand over lines, grant and retire writes
-  and free reads. The testbench keeps its own stream order and checks
-  ``wt_may_request``, ``wt_may_commit``, the chain successors,
-  ``rt_may_issue`` and ``rt_order_point`` every cycle. It runs directed cases,
+  and free reads. The lines are offered from a model of the splitter's line
+  register, whose next value drives the key ports. The testbench keeps its own
+  stream order and checks ``wt_may_request``, ``wt_may_commit``, the chain
+  successors, ``rt_may_issue`` and ``rt_order_point`` every cycle, with a
+  retire shown from the second cycle after it, and the allocation's own
+  ordering bits with each ``rt_alloc``. It runs directed cases,
   random traffic with a reset in mid-traffic, a stamp wrap case, a barrier
   case and a retire case. The retire case covers the unlink that lands one
   cycle after ``wt_retire``. A strict stream of four writes must retire on
   four consecutive cycles through the chain, and a read is allocated at
   offsets around the retire of the write it waits on until one allocation
-  falls in the cycle after that retire, where ``rt_may_issue`` and
-  ``rt_order_point`` must already show the write gone.
+  falls in the cycle after that retire, where ``rt_alloc_may_issue`` and
+  ``rt_alloc_order_point`` must already show the write gone. The directed
+  cases include the cases of the allocation pipeline review in the design
+  review (A1, A2, A3 and A5): a tagged write behind a plain write of its ID,
+  a barrier after a long idle time, a barrier and a read of its line taken
+  together, and a read of another ID taken while a write of its line is in
+  the link stage.
 * Write tracker (``dv/unit/write_tracker``). An ordering table stand-in keeps
   stream order. A home stand-in grants, retries, sends credit grants, returns
   grants in reverse order and injects grant errors, data poison and completion

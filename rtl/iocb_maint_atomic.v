@@ -79,7 +79,6 @@ module iocb_maint_atomic #(
   reg first_valid;
   reg [ENTRY_WIDTH-1:0] first_entry;
   reg second_valid;
-  reg [ENTRY_WIDTH-1:0] second_entry;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -106,7 +105,6 @@ module iocb_maint_atomic #(
     first_valid = write_device_reg || read_device_reg;
     first_entry = write_device_reg ? {1'b1, write_index_wide} : {1'b0, read_index_wide};
     second_valid = write_device_reg && read_device_reg;
-    second_entry = {1'b0, read_index_wide};
   end
 
   // DEVICE HEAD
@@ -187,14 +185,66 @@ module iocb_maint_atomic #(
     end
   end
 
-  always @(posedge clk) begin
-    if (first_valid) begin
-      queue_reg[write_pointer_reg] <= first_entry;
+  // SLOT WRITES
+  // Each group of 16 slots takes an allocation from its own copy of the
+  // device flags and indices, so no flop drives the write of every slot.
+  localparam GROUP_SLOTS = 16;
+  localparam QUEUE_GROUPS = (DEVICE_DEPTH + GROUP_SLOTS - 1) / GROUP_SLOTS;
+
+  reg [QUEUE_GROUPS-1:0] group_write_device_reg;
+  reg [QUEUE_GROUPS-1:0] group_read_device_reg;
+  reg [QUEUE_GROUPS*WT_INDEX_WIDTH-1:0] group_write_index_reg;
+  reg [QUEUE_GROUPS*RT_INDEX_WIDTH-1:0] group_read_index_reg;
+
+  genvar group;
+  genvar slot;
+
+  generate
+    for (group = 0; group < QUEUE_GROUPS; group = group + 1) begin : g_queue_group
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          group_write_device_reg[group] <= 1'b0;
+          group_read_device_reg[group]  <= 1'b0;
+        end else begin
+          group_write_device_reg[group] <= wt_alloc_valid && wt_alloc_rtype == IOCB_RTYPE_DEVICE;
+          group_read_device_reg[group]  <= rt_alloc_valid && rt_alloc_rtype == IOCB_RTYPE_DEVICE;
+        end
+      end
+
+      always @(posedge clk) begin
+        group_write_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] <= wt_alloc_index;
+        group_read_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH]  <= rt_alloc_index;
+      end
     end
-    if (second_valid) begin
-      queue_reg[write_pointer_plus_one] <= second_entry;
+
+    for (slot = 0; slot < DEVICE_DEPTH; slot = slot + 1) begin : g_slot
+      localparam GROUP = slot / GROUP_SLOTS;
+      localparam [POINTER_WIDTH-1:0] SLOT_INDEX = slot;
+      wire write_device;
+      wire read_device;
+      reg [DEV_INDEX_WIDTH-1:0] write_index;
+      reg [DEV_INDEX_WIDTH-1:0] read_index;
+
+      assign write_device = group_write_device_reg[GROUP];
+      assign read_device = group_read_device_reg[GROUP];
+
+      always @* begin
+        write_index = {DEV_INDEX_WIDTH{1'b0}};
+        write_index[WT_INDEX_WIDTH-1:0] = group_write_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+        read_index = {DEV_INDEX_WIDTH{1'b0}};
+        read_index[RT_INDEX_WIDTH-1:0] = group_read_index_reg[GROUP*RT_INDEX_WIDTH+:RT_INDEX_WIDTH];
+      end
+
+      // A write and a read of one cycle take two slots, write first.
+      always @(posedge clk) begin
+        if ((write_device || read_device) && write_pointer_reg == SLOT_INDEX) begin
+          queue_reg[slot] <= write_device ? {1'b1, write_index} : {1'b0, read_index};
+        end else if (write_device && read_device && write_pointer_plus_one == SLOT_INDEX) begin
+          queue_reg[slot] <= {1'b0, read_index};
+        end
+      end
     end
-  end
+  endgenerate
 
   always @* begin
     head_valid_next = head_valid_reg;
