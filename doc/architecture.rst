@@ -991,6 +991,11 @@ counts of the write tracker add 128 report bits per type in one cycle, and
 the read tracker's worst path runs from the AW splitter's record through an
 atomic's allocation into the mask RAM's held data.
 
+The registered allocation pipeline (see Allocation) was built to remove these
+paths and the splitter-to-table paths of the full build. It has not been
+synthesized yet, so every figure in this section is that of the previous
+pipeline.
+
 Two units stay short of the aim at the mid build, though both now have
 positive slack:
 
