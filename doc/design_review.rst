@@ -233,7 +233,7 @@ corrected to say so.
        write's own wait list. W3 waits on its tag list and W4 on the ID
        list, so W3 keeps no chain to W4.
      - order_table_directed_small and order_table_directed_mid (chain
-       across tags case)
+       across tags case), top_order_ido_lists_small and _mid
    * - A2
      - A barrier taken long after the last write, or as the first write
        after reset, waits for a busy bit that the retired write will never
@@ -242,7 +242,8 @@ corrected to say so.
      - The barrier waits only while the last ``wt_alloc`` has not yet shown
        on ``wt_busy``, a reset flag that the first busy bit clears.
      - order_table_directed_small and order_table_directed_mid (barrier
-       after idle case), order_table_barrier_small and _mid
+       after idle case), order_table_barrier_small and _mid,
+       top_barrier_first_idle_small and _mid
    * - A3
      - A read and a barrier of its line are taken in one cycle. The
        same-cycle bypass points the read at the write tracker index offered
@@ -251,7 +252,7 @@ corrected to say so.
      - Both bypasses are qualified by the take of a write that pulses
        ``wt_alloc``.
      - order_table_directed_small and order_table_directed_mid (barrier
-       with read case)
+       with read case), top_barrier_read_line_small and _mid
    * - A4
      - The bridge is reset in mid-traffic while the home records it as the
        owner of a granted line, and the line is left owned without a
@@ -269,7 +270,7 @@ corrected to say so.
      - The read key is also compared with the write in the link stage, and
        that write is the read's wait or line pointer when it is older.
      - order_table_directed_small and order_table_directed_mid (read behind
-       link case)
+       link case), top_write_read_other_id_small and _mid
 
 Protocol model findings
 -----------------------
