@@ -1500,14 +1500,21 @@ hold the line again before a new grant.
 
 The proof runs k-induction at depth 12. The induction step closes from
 depth 4 on, but the base case must reach a fault, and the planted faults of
-this proof fail at steps 4 to 10, most of them after a grant (step 4 at the
-earliest) and a commit. The induction rests on helper assertions
-(``iocb_owner_state_checker`` in the helper file) that tie the checker and
-the home model to the tracker states. The home model's records match the
-tracker states (a request at the home, a retried request, a device write or
-atomic on its way), the request register holds a tracker in its sent
-state, and each committed write has exactly one write-back in the read
-stage or in one of the two output queues until the port takes it. The
+this proof fail at steps 4 to 11, most of them after a grant and a commit.
+A tracker acts on a fabric answer one cycle after the port, because the
+write tracker registers the answers per group of trackers, so F16 and F20
+fail at step 11, one step inside the depth. The induction rests on
+helper assertions (``iocb_owner_state_checker`` in the helper file) that tie
+the checker and the home model to the tracker states. The home model's
+records match the tracker states (a request at the home, a retried request,
+a device write or atomic on its way), the request register holds a tracker
+in its sent state, and each committed write has exactly one write-back in
+the read stage or in one of the two output queues until the port takes it.
+The home model records an answer in the cycle the port delivers it, so the
+helpers count an answer waiting in the write tracker's answer registers
+(``group_rsp_valid_reg``, ``group_dat_valid_reg`` and
+``group_regrant_valid_reg`` with their lanes and opcode) as taken, and state
+that such an answer only meets a tracker in the state that expects it. The
 commit selection helpers of the commit proof are bound as well, together
 with helpers on the snoop engine. The parked slots are in a strict order
 of age, the snoops inside the engine add up to those the home has sent and
@@ -1749,14 +1756,18 @@ commit          pass    unbounded   58 s
 order           pass    unbounded   363 s
 bresp           pass    unbounded   15 s
 rbeat           pass    unbounded   61 s
-owner           pass    unbounded   210 s
+owner           pass    unbounded   132 s
 readorder       pass    depth 7     182 s
 ==============  ======  ==========  ======
 
 All 21 planted faults were caught, each by the assertion named in its row,
 F01 to F15 in 3 s to 29 s and the six faults of the owner proof in 123 s
-to 155 s. The order and readorder rows and faults F08 and F40 to F42 come
-from a later run of ``make formal-proof-order``,
+to 155 s. The owner row and its faults F16 to F21 were run again with
+``make formal-proof-owner`` and ``make formal-fault-<id>`` alone after the
+write tracker began to register the fabric answers. The proof took 132 s and
+the six faults were caught in 67 s to 128 s. F17 now also fails the helper
+``owned_is_granted_or_pending``. The order and readorder rows and faults
+F08 and F40 to F42 come from a later run of ``make formal-proof-order``,
 ``make formal-proof-readorder`` and ``make formal-fault-<id>`` alone, on the
 same loaded machine. The two proofs took 136 s and 93 s of processor time,
 and the four faults were caught in 29 s to 73 s of wall time (8 s to 27 s
