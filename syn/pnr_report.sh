@@ -16,6 +16,14 @@ for file in "$reports/6_finish.rpt" "$logs/6_report.json" "$logs/5_2_route.json"
   [[ -s $file ]] || fail "missing $file"
 done
 
+# A finish report older than any earlier step is left from a previous run
+# whose rerun stopped before the finish.
+for log in "$logs"/[1-5]_*.log; do
+  for file in "$reports/6_finish.rpt" "$logs/6_report.json"; do
+    [[ $file -nt $log ]] || fail "$(basename "$file") is older than $(basename "$log")"
+  done
+done
+
 # FIGURES
 metric() {
   python3 -c 'import json, sys
@@ -41,6 +49,9 @@ read -r setup setup_corner <<< "$(path_figure max)"
 read -r hold hold_corner <<< "$(path_figure min)"
 [[ -n ${setup_corner:-} ]] || fail "no setup path in 6_finish.rpt"
 [[ -n ${hold_corner:-} ]] || fail "no hold path in 6_finish.rpt"
+for slack in "$setup" "$hold"; do
+  [[ $slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "slack $slack in 6_finish.rpt is not a number"
+done
 
 # The route step stops with an error on an unrouted net, and prints the
 # design area only after that check has passed.
@@ -98,6 +109,7 @@ printf '%-14s cells %s, area %s um2, macros %s, setup %s ps (%s), hold %s ps (%s
 # VERDICT
 awk -v value="$setup" 'BEGIN { exit !(value >= 0) }' || fail "negative setup slack $setup ps"
 awk -v value="$hold" 'BEGIN { exit !(value >= 0) }' || fail "negative hold slack $hold ps"
+[[ $drc =~ ^[0-9]+$ ]] || fail "DRC count $drc is not a number"
 [[ $drc -eq 0 ]] || fail "$drc DRC errors"
 [[ $routed == yes ]] || fail "unrouted nets"
 echo "pnr-$unit passed"
