@@ -294,16 +294,13 @@ gate-reset: gate-netlist
 # make pnr runs them one after the other. The flow does not notice a changed
 # row, so remove the unit's folder after editing it.
 # Columns: unit, build, write trackers, read trackers, core utilization in
-# percent. The pins must fit along the die edge, about ten per micron, so
-# the snoop engine (2,224 pins), fabric port (3,537) and error unit (3,563)
-# are laid out at lower utilization than 40%.
-# Detailed routing sets the run time. With two threads on a shared machine
-# the APB registers (4,569 cells) had not finished repairing the first
-# routing pass after 35 minutes of flow steps, and peaked at 2.4 GB. The reorder
-# buffer, read tracker, ordering table and write tracker have 28,000 to
-# 50,000 cells at the mid build, so they are laid out at the small build
-# (64-bit data, 8 write and 8 read trackers) to keep a run within hours and
-# well under the memory left to it. The smaller units stay at the mid build.
+# percent. Every unit is laid out at the mid build, the largest build at
+# which each unit stays under the 60,000 cells we allow a run (the ordering
+# table has 39,637 cells at the mid build and 462,583 at the full build).
+# The pins must fit along the die edge, about ten per micron, so the snoop
+# engine (2,224 pins), fabric port (3,537) and error unit (3,563) are laid
+# out at lower utilization than 40%. The top has no row, because its own
+# logic is one assignment between units.
 PNR_UNITS := \
 	maint_atomic:mid:16:32:40 \
 	apb_regs:mid:16:32:40 \
@@ -312,16 +309,14 @@ PNR_UNITS := \
 	error_unit:mid:16:32:10 \
 	fabric_port:mid:16:32:20 \
 	axi_front:mid:16:32:40 \
-	resp_rob:small:8:8:40 \
-	read_tracker:small:8:8:40 \
-	order_table:small:8:8:40 \
-	write_tracker:small:8:8:40 \
-	top:small:8:8:40
+	resp_rob:mid:16:32:40 \
+	read_tracker:mid:16:32:40 \
+	order_table:mid:16:32:40 \
+	write_tracker:mid:16:32:40
 PNR_CORES ?= 2
 PNR_NAMES := $(foreach row,$(PNR_UNITS),$(word 1,$(subst :, ,$(row))))
 PNR_TARGETS := $(addprefix pnr-,$(PNR_NAMES))
 pnr_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_UNITS))))
-pnr_nickname = $(if $(filter top,$(1)),iocb_$(call pnr_field,$(1),2),iocb_$(1))
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk REPO_DIR=$(CURDIR) FLOW_HOME=$(FLOW_HOME) \
@@ -343,7 +338,7 @@ $(PNR_TARGETS): pnr-%:
 	@echo "layout of $*, $(call pnr_field,$*,2) build, $(call pnr_field,$*,3) write and $(call pnr_field,$*,4) read trackers"
 	@TMPDIR=/tmp TERM=xterm $(PNR_FLOW) NUM_CORES=$(PNR_CORES) finish > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 \
 		|| { tail -30 $(BUILD_DIR)/pnr/$*/flow.log; echo "flow failed for $*"; }
-	@syn/pnr_report.sh $* $(call pnr_nickname,$*) $(BUILD_DIR)/pnr/$*
+	@syn/pnr_report.sh $* iocb_$* $(BUILD_DIR)/pnr/$*
 
 # PLANTED FAULTS
 # Each row of dv/mutants.tsv is applied to its own copy of the tree.

@@ -462,7 +462,8 @@ watch are these:
 ``make synth`` runs the synthesis step of the stock OpenROAD flow for ASAP7
 on the mid and full builds (``syn/config.mk``) and times the netlist with
 OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every data port has a
-600 ps maximum and a 50 ps minimum external delay. The reset input is not
+600 ps maximum external delay. The minimum delays (150 ps in, 50 ps out) only
+matter for hold, which is checked in layout. The reset input is not
 timed before placement, because its net is not buffered until then. No wires
 or clock skew are modelled at this step, so the slacks below are optimistic.
 The report of a build is ``build/synth/<build>/report.txt``.
@@ -940,59 +941,118 @@ the R list are registers of each entry's own logic and stay in flops.
 Layout
 ------
 
-The mid build alone has over 250,000 cells, so we lay the block out unit by
+The mid build alone has over 170,000 cells, so we lay the block out unit by
 unit. ``make pnr-<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit
 with the synthesis config and SDC, ``DESIGN_NAME`` set to the unit's module
-and the unit's parameters taken from its row in the Makefile. Every input and
-output of the unit gets the same 600 ps maximum and 50 ps minimum budget
-against the 2.222 ns clock. This treats each unit edge like a chip port, which
-is stricter than most paths between units and looser than a few. The address
-map has no clock port and is timed from a virtual clock of the same period.
-Reset is timed in layout. The corners are WC (slow) and BC (fast). A
-register-file macro is placed inside the unit that owns its RAM, with a halo
-of 2 um.
+and the unit's parameters taken from its row in the Makefile. Every data input
+of a unit has a 600 ps maximum and a 150 ps minimum delay, and every output a
+600 ps maximum and a 50 ps minimum delay, against the 2.222 ns clock. This
+treats each unit edge like a chip port, which is stricter than most paths
+between units and looser than a few. The address map has no clock port and is
+timed from a virtual clock of the same period. Reset is timed in layout with
+600 ps and 50 ps. The corners are WC (slow) and BC (fast). A register-file
+macro is placed inside the unit that owns its RAM, with a halo of 2 um.
+
+The minimum input delay is the larger one because of the clock tree. After
+clock tree synthesis a port's minimum input delay is still taken from the
+ideal clock edge, while the capturing flops see their tree's insertion delay.
+A unit input comes from a flop of another unit, and the 150 ps are meant to
+cover that launching unit's tree as well as its clock-to-output time. With 50 ps, hold repair at the clock tree step ran out of buffers on the
+front end and the fabric port (table below).
 
 ``syn/pnr_report.sh`` reads the flow's reports and metrics and writes
 ``build/pnr/<unit>/report.txt``. A run passes when the route step's own check
 finds every net routed, the detailed router reports no DRC violation, and
 neither the worst setup path nor the worst hold path over both corners has
-negative slack. A missing report or figure fails the run.
+negative slack. A missing report, section or figure fails the run, and so does
+a finish report older than the log of an earlier step, which is left from a
+previous run.
 
-We chose each unit's size from the synthesis of the mid build and from run
-times on our shared build machine. The seven units under 17,000 cells are laid
-out at the mid build with its full tracker counts. The reorder buffer, read
-tracker, ordering table and write tracker have 28,000 to 50,000 cells at the
-mid build and are laid out at the small build (64-bit data, 8 write and 8 read
-trackers). The top has almost no cells of its own, so its run (``pnr-top``)
-lays out the whole small build, 114,501 cells in ``make synth-small``. No
-legal size brings the top under the 60,000 cells we allow a run. With 4 write
-and 4 read trackers, the smallest the specification allows, it had 126,845
-cells under the earlier RAM rule, because the ownership buffer and grant RAMs
-of the write tracker fall below 4,096 bits and move from macros into flops. We have not tried the flow's
-hierarchical route, in which the units are laid out first and the top places
-their abstracts as macros.
+Unit sizes
+~~~~~~~~~~
 
-Detailed routing takes most of a run, and each core is sized for 40%
-utilization with cells placed at 0.55 density. We ran the APB registers (4,569
-cells, 1,033 pins) with 2 threads while the machine carried a load of 25 to
-35, and read the time of each flow step. Synthesis through global routing took
-9.4 minutes. Pin placement took 17 s, global routing found no overflow (M2 38%
-used) and timing repair took seconds. Pin access, which the flow runs before
-global routing and again in detailed routing, took 4 minutes of CPU each time.
-The first detailed routing pass took 12.3 minutes of CPU (21.4 minutes
-elapsed) and left 1,381 violations, half of them M2 end-of-line keep-outs, and
-its first repair pass had done 20% of the die after 6 minutes, when we stopped
-the run. A second run at 25% utilization and 0.45 density used less of M2 in
-global routing (28%) but left 1,369 violations after 13.7 minutes of CPU for
-the first pass and was stopped there too, so the floorplan was kept. This
-points at the cells' pin access on M2 rather than at crowding. The elapsed
-times are well above the CPU times because of the shared load.
+Every unit is laid out at the mid build with its full tracker counts. It is
+the largest build at which each unit stays under the 60,000 cells we allow a
+run (about 18 GB on ASAP7). The ordering table, the largest unit, has 39,637
+cells at the mid build and 462,583 at the full build, and the read tracker,
+reorder unit and write tracker each have over 150,000 cells at the full
+build. Some smaller units of the full build would fit a run, but the full
+build misses the clock by 4.9 ns before placement, and none of its units has
+been laid out.
+
+The reorder unit and the write tracker were also run at the small build (64-bit
+data, 8 write and 8 read trackers), to find out whether the 150 ps budget
+clears hold repair on a unit of many flops and how long detailed routing takes
+on a unit of about 30,000 cells. These runs are trials of the flow and not the
+sizes of ``make pnr``.
+
+The top has no layout of its own. Its only logic is the assignment of
+``atomic_sent_valid`` from the write-back handshake and opcode, an OR4 and an
+AND3 in the small-build netlist, and the rest of ``iocb_top`` is wiring
+between the units. The synthesis report counts 16 cells under the top of the
+small build, because the reorder unit's own registers (7 flops and their reset
+gates) fall below the keep size and are flattened into the top. They are laid
+out with the reorder unit. The assignment and the wiring would be placed by an
+assembly that takes the laid-out units as blocks, the flow's hierarchical
+route, which we have not run. Until then the paths between units are covered
+only by the unit budgets of the SDC.
+
+Hold at the clock tree step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 150 ps budget is enough for the fabric port and the reorder unit. The
+reorder unit at the small build had 24 hold endpoints after the tree was
+built, worst -42.2 ps, and the repair fixed them with 3 buffers. The fabric
+port had 1,512, worst -96.8 ps, and the repair fixed them with 1,928 buffers
+(6.9% of its area), where it had stopped at its buffer limit with the 50 ps
+budget.
+
+It is not enough for the write tracker. At the small build its tree drives
+5,095 flops and 17 register-file macros through up to six buffer levels, and
+the flops and macros see 244 to 493 ps of insertion delay at WC. After the
+tree was built, 2,643 endpoints violated hold, every one of them fed from an
+input port, worst -314.9 ps on a flop fed from ``rst_n`` (still budgeted 50
+ps) and -298.7 ps on a macro's write data. The repair inserted 6,700 buffers
+and stopped at its buffer limit at -205.8 ps. The budget assumes that a unit's
+inputs are launched behind a tree like its own, and the write tracker's
+insertion delay is about three times the budget. The run with the 50 ps
+budget had failed the same way (2,638 endpoints). Either the minimum input
+delay must follow the insertion delay of the capturing unit's own tree, for
+example from the unit's row in the Makefile, or the units must be assembled
+under one balanced tree, which the unit runs do not model. We have not
+changed the SDC for this.
+
+Run time
+~~~~~~~~
+
+Detailed routing takes most of a run, and pin access and the first routing
+pass take most of that. The reorder unit at the small build (8,124 cells)
+spent 12.5 minutes in global routing, most of it in pin access, and 28
+minutes in the first detailed routing pass, with 2 threads at about 60% of a
+core each on the shared machine. That pass left 1,482 violations, 1,153 of
+them on M2 (657 end-of-line keep-outs), and 45% of the wire was on M2. The
+APB registers (4,569 cells) had left 1,381 violations after their first pass,
+and a run at 25% utilization and 0.45 density left 1,369, so spreading the
+cells does not help. This points at the cells' pin access on M2 rather than at
+crowding.
+
+Padding cells by two sites in global placement and one in detailed placement
+is meant to leave room for that pin access. On the write tracker, with its 17
+macros and 3,022 pins, detailed placement could not place 7 port buffers and
+one other buffer. With the padding in global placement only, one clock buffer
+could not be placed at the clock tree step. Without padding both steps
+passed, so the padding is not in ``syn/config.mk``. A run of the
+reorder unit with the padding was still going when these figures were taken.
+
+Results
+~~~~~~~
 
 .. list-table:: Layout of each unit, ASAP7, 2.222 ns clock
    :header-rows: 1
 
    * - Unit
-     - Build
+     - Build and size
+     - RTL
      - Cells (synthesis)
      - Cells (layout)
      - Area (um\ :sup:`2`)
@@ -1002,8 +1062,9 @@ times are well above the CPU times because of the shared load.
      - DRC
      - Run time
      - Target
-   * - ``maint_atomic``
-     - mid
+   * - maintenance and atomics
+     - mid, 40%
+     - earlier, 50 ps budget
      - 2,850
      - 3,095
      - 415.8
@@ -1013,8 +1074,9 @@ times are well above the CPU times because of the shared load.
      - 0
      - 26 min
      - ``make pnr-maint_atomic``
-   * - ``apb_regs``
-     - mid
+   * - APB registers
+     - mid, 40%
+     - earlier, 50 ps budget
      - 4,794
      - 5,917
      - 722.1
@@ -1024,8 +1086,9 @@ times are well above the CPU times because of the shared load.
      - 0
      - 60 min
      - ``make pnr-apb_regs``
-   * - ``addr_map``
-     - mid
+   * - address map
+     - mid, 40%
+     - same RTL, earlier flow
      - 4,111
      - 4,906
      - 500.1
@@ -1033,10 +1096,11 @@ times are well above the CPU times because of the shared load.
      - +193.7
      - +144.4
      - 0
-     - 40 min, earlier flow
+     - 40 min
      - ``make pnr-addr_map``
-   * - ``snoop_engine``
-     - mid
+   * - snoop engine
+     - mid, 20%
+     - earlier, 50 ps budget
      - 5,028
      - 7,601
      - 894.9
@@ -1046,10 +1110,11 @@ times are well above the CPU times because of the shared load.
      - 0
      - 62 min
      - ``make pnr-snoop_engine``
-   * - ``error_unit``
-     - mid
+   * - error unit
+     - mid, 10%
+     - earlier, 50 ps budget
      - 9,626
-     - stopped in detailed routing
+     - stopped in its first detailed routing pass (3,052 violations) after about 80 min
      -
      -
      -
@@ -1057,31 +1122,34 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-error_unit``
-   * - ``fabric_port``
-     - mid
+   * - fabric port
+     - mid, 20%
+     - 5839703
      - 12,198
-     - fails at the clock tree
+     - running, log in /work/runs/pnr/build/pnr/fabric_port
      -
      -
      -
-     - -127.9 after hold repair
+     -
      -
      -
      - ``make pnr-fabric_port``
-   * - ``axi_front``
-     - mid
+   * - front end
+     - mid, 40%
+     - earlier, 50 ps budget
      - 14,119
-     - fails at the clock tree
+     - fails at the clock tree, hold repair at its buffer limit at -66.7 ps
      -
      -
      -
-     - -66.7 after hold repair
+     -
      -
      -
      - ``make pnr-axi_front``
-   * - ``resp_rob``
-     - small
-     - not read
+   * - reorder unit
+     - mid, 40%
+     - -
+     - 21,450
      - not run
      -
      -
@@ -1090,9 +1158,10 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-resp_rob``
-   * - ``read_tracker``
-     - small
-     - not read
+   * - read tracker
+     - mid, 40%
+     - -
+     - 22,687
      - not run
      -
      -
@@ -1101,20 +1170,10 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-read_tracker``
-   * - ``order_table``
-     - small
-     - not read
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-order_table``
-   * - ``write_tracker``
-     - small
-     - not read
+   * - write tracker
+     - mid, 40%
+     - -
+     - 35,311
      - not run
      -
      -
@@ -1123,9 +1182,10 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-write_tracker``
-   * - ``top``
-     - small
-     - 114,501
+   * - ordering table
+     - mid, 40%
+     - -
+     - 39,637
      - not run
      -
      -
@@ -1133,38 +1193,81 @@ times are well above the CPU times because of the shared load.
      -
      -
      -
-     - ``make pnr-top``
+     - ``make pnr-order_table``
+   * - reorder unit, trial
+     - small, 40%
+     - 5839703
+     - 8,477
+     - running
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40``
+   * - reorder unit, trial with cell padding
+     - small, 40%
+     - fd38dc0
+     - 8,477
+     - running
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2``
+   * - write tracker, trial
+     - small, 40%
+     - fd38dc0
+     - 28,792
+     - fails at the clock tree, hold repair at its buffer limit at -205.8 ps
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40``
+   * - ordering table, trial
+     - small, 40%
+     - earlier, 50 ps budget
+     - not read
+     - stopped in detailed routing, 5,191 violations after the first pass
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr-order_table`` (small row of an earlier Makefile)
 
 Cells (synthesis) are the unit's cells in the hierarchical synthesis of its
-build (``make synth-mid``, ``make synth-small``). The small-build figures of
-the four large units were not read. Cells (layout) and area are the flow's
-final standard-cell count and area, with the buffers it inserted. Run time is
-the sum of the flow's step times on a shared machine, with 3 threads for the
-address map and 2 for the other units. The address map was laid out with the
-slang front end of the previous release on the same address map RTL. The
-maintenance run peaked at 2.7 GB and the APB registers at 2.4 GB. A slack
-marked (WC) in the hold column is the worst hold path over both corners and
-fell at WC, so the BC hold slack is no smaller.
-
-The front end and the fabric port stop at the clock tree step. Once the tree
-is built, 1,278 and 1,695 of their flops fed from input ports violate hold
-by up to 66.7 and 127.9 ps. A port's minimum input delay of 50 ps is taken
-from the ideal clock edge, while the flops see the tree's insertion delay,
-and the resizer stops at its buffer limit (2,951 and 3,142 hold buffers)
-before it has repaired them. The fix is to budget the minimum input delay
-for the launching unit's own clock tree, or to register these inputs. Both
-runs are first attempts.
+build (``make synth-mid``, ``make synth-small``). Cells (layout) and area are
+the flow's final standard-cell count and area, with the buffers it inserted.
+Run time is the sum of the flow's step times with 2 threads on a shared
+machine (3 for the earlier address map run). The hold figure is the worst
+hold path over both corners. Where it fell at WC it is marked (WC), and the
+BC hold slack is then no smaller. RTL is the commit the run was made on.
+"Earlier, 50 ps budget" marks a run made before this release's last RTL
+changes and with the old 50 ps minimum input delay, whose commit was not
+recorded. The address map was laid out with the slang front end of the
+previous release on the same address map RTL. The maintenance run peaked at
+2.7 GB and the APB registers at 2.4 GB.
 
 The pins of a unit must fit along its die edge, about ten per micron, so the
 snoop engine (2,224 pins) and fabric port (3,537) are laid out at 20%
-utilization and the error unit (3,563) at 10%. At 40% the snoop engine's
-pin placement failed. The error unit run was stopped in its first detailed
-routing pass, with 3,052 violations, after about 80 minutes.
+utilization and the error unit (3,563) at 10%. At 40% the snoop engine's pin
+placement failed. At the mid build the write tracker has 3,482 pins, the read
+tracker 2,758, the ordering table 2,456 and the reorder unit 527, which fit at
+40%.
 
 Note that the BC Liberty files of the platform come from a later release than
 the WC files, and the flow warns (STA-1111) that the timing groups of the
 XOR, XNOR and half-adder cells of the BC files are not found in the WC cells.
 We did not check how OpenSTA times those arcs at BC.
+
 Unit interfaces
 ---------------
 

@@ -69,6 +69,9 @@ export MACRO_PLACE_HALO = 2 2
 # not shorten it. The APB registers at 25% utilization and 0.45 density left
 # 1,369 violations after the first routing pass, against 1,381 at 40% and
 # 0.55, and used more router time, so the tighter floorplan stays.
+# Padding cells by two sites in global placement and one in detailed
+# placement, to give the cells' pin access on M2 room, left 8 buffers of the
+# write tracker (17 macros, 3,022 pins) unplaced, so no padding is set.
 # A unit with more pins than the die edge holds gets a lower utilization
 # from its row in the Makefile.
 UNIT_UTILIZATION ?= 40

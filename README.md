@@ -125,15 +125,15 @@ These targets run outside CI:
   netlist. `make synth-unit-<build>-<unit>` synthesizes one unit alone with
   every port budgeted 600 ps in and out.
 - `make pnr-<unit>` lays out one unit with the stock flow from
-  `syn/config.mk` and `syn/iocb_top.sdc`, at the build chosen in the
-  Makefile, and `syn/pnr_report.sh` fails the run on an unrouted net, a DRC
-  violation, negative setup or hold slack at the WC and BC corners, or a
-  missing report. `make pnr` runs every unit in turn. The block is laid out
-  unit by unit because the mid build alone has over 170,000 cells. The seven
-  smaller units are laid out at the mid build, and the reorder unit, read
-  tracker, ordering table and write tracker at the small build, because at
-  the mid build each has 21,000 to 40,000 cells and detailed routing of 4,500
-  cells already took over half an hour here.
+  `syn/config.mk` and `syn/iocb_top.sdc`, at the size given by its row in
+  the Makefile, and `syn/pnr_report.sh` fails the run on an unrouted net, a
+  DRC violation, negative setup or hold slack at the WC and BC corners, or a
+  missing or stale report, section or figure. `make pnr` runs every unit in
+  turn. The block is laid out unit by unit because the mid build alone has
+  over 170,000 cells. Every unit is laid out at the mid build, the largest
+  build at which each unit stays under the 60,000 cells we allow a run (the
+  ordering table has 39,637 cells there and 462,583 at the full build). The
+  top has no run of its own, because its only logic is one assignment.
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
   (`gate-test`) and checks in Icarus that the netlist, started from X, leaves
   reset with every control output known (`gate-reset`).
@@ -205,29 +205,41 @@ end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
 4,624, top glue 39. The worst path of each unit of both builds is in
 `doc/architecture.rst`, with the runs made while the flow was set up.
 
-| Layout, ASAP7, 2.222 ns, WC and BC | Build | Cells | Area | Worst setup (WC) | Worst hold | DRC | Run time | Measured by |
-|---|---|---|---|---|---|---|---|---|
-| maintenance and atomics | mid | 3,095 | 415.8 um2 | +1,215.7 ps | +10.1 ps | 0 | 26 min | `make pnr-maint_atomic` |
-| APB registers | mid | 5,917 | 722.1 um2 | +540.5 ps | +10.3 ps | 0 | 60 min | `make pnr-apb_regs` |
-| address map (earlier flow, same RTL) | mid | 4,906 | 500.1 um2 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
-| snoop engine | mid, 20% utilization | 7,601 | 894.9 um2 | +408.4 ps | +10.2 ps | 0 | 62 min | `make pnr-snoop_engine` |
-| error unit | mid, 10% utilization | stopped in detailed routing | | | | | | `make pnr-error_unit` |
-| front end | mid | fails at clock tree: hold repair stops at its buffer limit, -66.7 ps | | | | | | `make pnr-axi_front` |
-| fabric port | mid | fails at clock tree: hold repair stops at its buffer limit, -127.9 ps | | | | | | `make pnr-fabric_port` |
-| reorder unit, read tracker, ordering table, write tracker | small | not run | | | | | | `make pnr-<unit>` |
-| top | small | not run | | | | | | `make pnr-top` |
+| Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| maintenance and atomics | mid, 40% | earlier, 50 ps budget | 3,095 | 415.8 um2 | 0 | +1,215.7 ps | +10.1 ps (WC) | 0 | 26 min | `make pnr-maint_atomic` |
+| APB registers | mid, 40% | earlier, 50 ps budget | 5,917 | 722.1 um2 | 0 | +540.5 ps | +10.3 ps (WC) | 0 | 60 min | `make pnr-apb_regs` |
+| address map | mid, 40% | same RTL, earlier flow | 4,906 | 500.1 um2 | 0 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
+| snoop engine | mid, 20% | earlier, 50 ps budget | 7,601 | 894.9 um2 | 0 | +408.4 ps | +10.2 ps (WC) | 0 | 62 min | `make pnr-snoop_engine` |
+| error unit | mid, 10% | earlier, 50 ps budget | stopped in its first detailed routing pass (3,052 violations) after about 80 min |  |  |  |  |  |  | `make pnr-error_unit` |
+| fabric port | mid, 20% | 5839703 | running, log in /work/runs/pnr/build/pnr/fabric_port |  |  |  |  |  |  | `make pnr-fabric_port` |
+| front end | mid, 40% | earlier, 50 ps budget | fails at the clock tree, hold repair at its buffer limit at -66.7 ps |  |  |  |  |  |  | `make pnr-axi_front` |
+| reorder unit | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-resp_rob` |
+| read tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-read_tracker` |
+| write tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-write_tracker` |
+| ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
+| reorder unit, trial | small, 40% | 5839703 | running |  |  |  |  |  |  | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40` |
+| reorder unit, trial with cell padding | small, 40% | fd38dc0 | running |  |  |  |  |  |  | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2` |
+| write tracker, trial | small, 40% | fd38dc0 | fails at the clock tree, hold repair at its buffer limit at -205.8 ps |  |  |  |  |  |  | `make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40` |
+| ordering table, trial | small, 40% | earlier, 50 ps budget | stopped in detailed routing, 5,191 violations after the first pass |  |  |  |  |  |  | `make pnr-order_table` (small row of an earlier Makefile) |
 
-The worst hold slack is taken over both corners and fell at WC in each run,
-so the BC hold slack is no smaller. Run times are the sums of the flow's step
-times with two threads on a machine shared with other jobs.
+The worst hold slack is the worst hold path over both corners, marked (WC)
+where it fell at WC, so the BC hold slack is no smaller. Run times are the
+sums of the flow's step times with two threads on a machine shared with other
+jobs. RTL is the commit a run was made on. A run marked earlier was made
+before this release's last RTL changes and with the old 50 ps minimum input
+delay, and its commit was not recorded. The trials at the small build answer
+questions about the flow and are not the sizes of `make pnr`, as the Layout
+section of the Microarchitecture document explains.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
-| `top_random_small` at seed 3 on the netlist | passes (14,762 cycles) | `make gate-test` |
+| `top_random_small` at seed 3 on the netlist | passes (17,285 cycles) | `make gate-test` |
 | From X in Icarus, every control output known after reset | passes (2,121 cycles) | `make gate-reset` |
 
-The gate-level runs used a netlist of the RTL at the start of this release's
-timing changes, mapped with the ABC area script.
+The gate-level runs used the small-build netlist of commit fd38dc0 from `make
+synth-small` (102,920 cells and 26 register-file macros, ABC speed script),
+with the project's own models of the macros.
 
 `make regress` ran all 308 runs of `dv/regress.list` on this release in 13
 minutes with 6 jobs on the shared machine, including the full-build
@@ -273,31 +285,35 @@ reading, or a point that is not met. No test of `make test` fails and
     the AW splitter through the ordering table into the read tracker's
     entry state. Moving it to the link stage changes the read tracker's
     ports and was not done.
-- Layout, so there is no release 1.0. Only the maintenance unit, the APB
-  registers, the snoop engine and the address map are laid out clean, the
-  address map with the flow of the previous release on the same RTL. The
-  error unit, laid out at 10% utilization for its 3,563 pins, was still in
-  its first detailed routing pass (3,052 violations) after about 80 minutes
-  and was stopped. The front end and the fabric port fail at the clock tree
-  step. After the clock tree is built, 1,278 and 1,695 of
-  their flops fed from input ports violate hold by up to 66.7 and 127.9 ps,
-  because a port's minimum input delay of 50 ps is taken from the ideal
-  clock edge while the flops see the clock tree's insertion delay, and the
-  hold repair stops at the resizer's buffer limit. Budgeting the minimum
-  input delay for the launching unit's own clock tree, or registering these
-  inputs, is the next attempt. The reorder unit, read tracker, ordering
-  table and write tracker have not been run at the small build. The top is
-  not laid out: the small build has about 115,000 cells, over the 60,000
-  cells we allow a run, and the route that
-  places laid-out units as blocks in the top was not tried. `iocb_top.v`
-  holds no logic of its own besides one assignment, so its glue is wiring.
-  The router's first pass leaves over 1,300 violations on M2 even in a unit
-  of 4,500 cells, and its repair sets the run time. The flow warns that the
-  BC Liberty files lack the XOR, XNOR and half adder timing groups, and how
-  OpenSTA times those arcs at BC was not checked.
-- `make gate` was run on a small-build netlist mapped with the area script,
-  before the RAM wrapper placed arrays of 256 bits a macro or more in
-  macros; it has not been rerun with the speed script or on this RTL.
+- Layout, so there is no release 1.0. No unit has yet been laid out clean at
+  its size in `make pnr` on this release's RTL with the present SDC. The
+  maintenance unit, the APB registers, the snoop engine and the address map
+  passed in earlier runs, the address map with the flow of the previous
+  release on the same RTL. With the 150 ps input budget the fabric port passed
+  the clock tree step, and its run was still in detailed routing when these
+  figures were taken. The front end has not been rerun with the 150 ps input
+  budget. The error unit, laid out at 10% utilization for its 3,563 pins, was
+  stopped in its first detailed routing pass. The reorder unit, read tracker,
+  ordering table and write tracker have not been run at the mid build.
+  - The 150 ps minimum input delay clears hold repair at the clock tree step
+    on the fabric port and the reorder unit, but not on the write tracker. At
+    the small build its tree gives the flops and macros 244 to 493 ps of
+    insertion delay, so 2,643 endpoints fed from its ports violate hold, down
+    to -314.9 ps from `rst_n`, and the repair stops at its buffer limit at
+    -205.8 ps. One minimum input delay for every unit cannot follow each
+    unit's own tree, and the SDC has not been changed for this.
+  - Detailed routing sets the run time. The reorder unit at the small build
+    (8,124 cells) took 28 minutes for its first routing pass, which left 1,482
+    violations, 1,153 of them on M2. Cell padding, meant to leave room for pin
+    access on M2, was still being tried on the same unit. Whether a unit of
+    20,000 to 40,000 cells routes in reasonable time with settings in
+    `syn/config.mk` alone is still open, because the write tracker trial
+    stopped at the clock tree.
+  - The top is not laid out. Its only logic, one assignment, and the wiring
+    between the units would be placed by an assembly of the laid-out units as
+    blocks, which has not been tried.
+  - The flow warns that the BC Liberty files lack the XOR, XNOR and half adder
+    timing groups, and how OpenSTA times those arcs at BC was not checked.
 - `iocb_top.v` (1,331 lines) is not split, because it holds only the wiring
   of the eleven units. Five other files have 580 to 770 lines, but none has
   more than about 380 lines of statements and instances once its port list
