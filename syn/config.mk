@@ -69,9 +69,20 @@ export MACRO_PLACE_HALO = 2 2
 # not shorten it. The APB registers at 25% utilization and 0.45 density left
 # 1,369 violations after the first routing pass, against 1,381 at 40% and
 # 0.55, and used more router time, so the tighter floorplan stays.
-# Padding cells by two sites in global placement and one in detailed
-# placement, to give the cells' pin access on M2 room, left 8 buffers of the
-# write tracker (17 macros, 3,022 pins) unplaced, so no padding is set.
+# Cells are padded by two sites in global placement and one in detailed
+# placement, so that no two cells abut. Pin access of abutting ASAP7 cells
+# took 15 CPU minutes of the reorder unit's global and detailed routing at
+# the small build, and 1 minute with the padding. The first routing pass left
+# 1,420 violations against 1,482 and took the same CPU time. The placement
+# density is then found from the padded cells. The write tracker, with 17
+# macros and 3,022 pins, could not be placed with any padding at 40%
+# utilization, so it and the read tracker, which hold the small build's other
+# macros, are not padded.
+UNPADDED_UNITS = read_tracker write_tracker
+padded = $(if $(filter $(UNPADDED_UNITS),$(UNIT)),,yes)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(if $(padded),2,0)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(if $(padded),1,0)
+export PLACE_DENSITY_LB_ADDON = $(if $(padded),0.2,)
 # A unit with more pins than the die edge holds gets a lower utilization
 # from its row in the Makefile.
 UNIT_UTILIZATION ?= 40
