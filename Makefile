@@ -298,15 +298,16 @@ gate-reset: gate-netlist
 # which each unit stays under the 60,000 cells we allow a run (the ordering
 # table has 39,637 cells at the mid build and 462,583 at the full build).
 # The pins must fit along the die edge, about ten per micron, so the snoop
-# engine (2,224 pins), fabric port (3,537) and error unit (3,563) are laid
-# out at lower utilization than 40%. The top has no row, because its own
-# logic is one assignment between units.
+# engine (2,224 pins) and fabric port (3,537) are laid out at lower
+# utilization than 40%. The error unit has 610 pins since it lost the
+# per-tracker vectors. The top has no row, because its own logic is one
+# assignment between units.
 PNR_UNITS := \
 	maint_atomic:mid:16:32:40 \
 	apb_regs:mid:16:32:40 \
 	addr_map:mid:16:32:40 \
 	snoop_engine:mid:16:32:20 \
-	error_unit:mid:16:32:10 \
+	error_unit:mid:16:32:40 \
 	fabric_port:mid:16:32:20 \
 	axi_front:mid:16:32:40 \
 	resp_rob:mid:16:32:40 \

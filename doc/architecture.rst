@@ -1063,12 +1063,24 @@ cells does not help. This points at the cells' pin access on M2 rather than at
 crowding.
 
 Padding cells by two sites in global placement and one in detailed placement
-is meant to leave room for that pin access. On the write tracker, with its 17
-macros and 3,022 pins, detailed placement could not place 7 port buffers and
-one other buffer. With the padding in global placement only, one clock buffer
-could not be placed at the clock tree step. Without padding both steps
-passed, so the padding is not in ``syn/config.mk``. A run of the
-reorder unit with the padding was still going when these figures were taken.
+keeps neighbouring cells from abutting, which is what makes pin access slow.
+On the reorder unit at the small build it cut pin access from 15 CPU minutes
+to 1, over global and detailed routing, and global and detailed routing
+together from 59 to 43 CPU minutes. The router still needed four passes
+(1,420, 108, 57 and 0 violations against 1,482, 123, 53 and 0), so the M2
+violations themselves are not fewer. The run took 40 minutes against 109,
+most of the difference being a less loaded machine, and passed with the same
+figures (table below).
+
+On the write tracker, with its 17 macros and 3,022 pins, detailed placement
+could not place 7 port buffers and one other buffer with the padding. With the
+padding in global placement only, one clock buffer could not be placed at the
+clock tree step. Without padding both steps passed. ``syn/config.mk``
+therefore pads every unit except the write tracker and the read tracker,
+which hold the macros of the small build. The reorder unit has one macro at
+the mid build, and no padded unit with a macro has been laid out. Whether a
+unit of 20,000 to 40,000 cells routes in reasonable time is still open,
+because the write tracker trial stopped at the clock tree.
 
 Results
 ~~~~~~~
@@ -1114,7 +1126,7 @@ Results
      - ``make pnr-apb_regs``
    * - address map
      - mid, 40%
-     - same RTL, earlier flow
+     - same RTL, previous release's flow
      - 4,111
      - 4,906
      - 500.1
@@ -1123,6 +1135,18 @@ Results
      - +144.4
      - 0
      - 40 min
+     - ``make pnr-addr_map``
+   * - address map
+     - mid, 40%, padding
+     - 45de86b
+     - 4,111
+     - running
+     -
+     -
+     -
+     -
+     -
+     -
      - ``make pnr-addr_map``
    * - snoop engine
      - mid, 20%
@@ -1138,7 +1162,7 @@ Results
      - ``make pnr-snoop_engine``
    * - error unit
      - mid, 10%
-     - earlier, 50 ps budget
+     - earlier, 50 ps budget, 3,563 pins
      - 9,626
      - stopped in its first detailed routing pass (3,052 violations) after about 80 min
      -
@@ -1221,32 +1245,32 @@ Results
      -
      - ``make pnr-order_table``
    * - reorder unit, trial
-     - small, 40%
+     - small, 40%, no padding
      - 5839703
      - 8,477
-     - running
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40``
-   * - reorder unit, trial with cell padding
-     - small, 40%
+     - 8,720
+     - 1,180.5
+     - 0
+     - +760.0
+     - +33.6 (WC)
+     - 0
+     - 109 min
+     - ``make pnr-resp_rob`` (at 5839703, small row)
+   * - reorder unit, trial
+     - small, 40%, padding
      - fd38dc0
      - 8,477
-     - running
-     -
-     -
-     -
-     -
-     -
-     -
+     - 8,733
+     - 1,181.2
+     - 0
+     - +759.8
+     - +32.7 (WC)
+     - 0
+     - 40 min
      - ``make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2``
    * - write tracker, trial
-     - small, 40%
-     - fd38dc0
+     - small, 40%, no padding
+     - fd38dc0, earlier RTL
      - 28,792
      - fails at the clock tree, hold repair at its buffer limit at -205.8 ps
      -
@@ -1288,9 +1312,9 @@ utilization and the error unit (3,563) at 10%. At 40% the snoop engine's pin
 placement failed. The error unit run had the earlier error unit, which took
 the line, ID and tag vectors of every tracker. The present unit has 610 port
 bits at the mid build (Yosys ``stat`` after elaboration), and it has not been
-laid out again. At the mid build the write tracker has 3,482 pins, the read
-tracker 2,758, the ordering table 2,456 and the reorder unit 527, which fit at
-40%.
+laid out again. On the RTL of fd38dc0 the write tracker had 3,482 pins at the
+mid build, the read tracker 2,758, the ordering table 2,456 and the reorder
+unit 527, which fit at 40%.
 
 Note that the BC Liberty files of the platform come from a later release than
 the WC files, and the flow warns (STA-1111) that the timing groups of the

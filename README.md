@@ -217,18 +217,19 @@ end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
 |---|---|---|---|---|---|---|---|---|---|---|
 | maintenance and atomics | mid, 40% | earlier, 50 ps budget | 3,095 | 415.8 um2 | 0 | +1,215.7 ps | +10.1 ps (WC) | 0 | 26 min | `make pnr-maint_atomic` |
 | APB registers | mid, 40% | earlier, 50 ps budget | 5,917 | 722.1 um2 | 0 | +540.5 ps | +10.3 ps (WC) | 0 | 60 min | `make pnr-apb_regs` |
-| address map | mid, 40% | same RTL, earlier flow | 4,906 | 500.1 um2 | 0 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
+| address map | mid, 40% | same RTL, previous release's flow | 4,906 | 500.1 um2 | 0 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
+| address map | mid, 40%, padding | 45de86b | running |  |  |  |  |  |  | `make pnr-addr_map` |
 | snoop engine | mid, 20% | earlier, 50 ps budget | 7,601 | 894.9 um2 | 0 | +408.4 ps | +10.2 ps (WC) | 0 | 62 min | `make pnr-snoop_engine` |
-| error unit | mid, 10% | earlier, 50 ps budget | stopped in its first detailed routing pass (3,052 violations) after about 80 min |  |  |  |  |  |  | `make pnr-error_unit` |
+| error unit | mid, 10% | earlier, 50 ps budget, 3,563 pins | stopped in its first detailed routing pass (3,052 violations) after about 80 min |  |  |  |  |  |  | `make pnr-error_unit` |
 | fabric port | mid, 20% | 5839703 | running, log in /work/runs/pnr/build/pnr/fabric_port |  |  |  |  |  |  | `make pnr-fabric_port` |
 | front end | mid, 40% | earlier, 50 ps budget | fails at the clock tree, hold repair at its buffer limit at -66.7 ps |  |  |  |  |  |  | `make pnr-axi_front` |
 | reorder unit | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-resp_rob` |
 | read tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-read_tracker` |
 | write tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-write_tracker` |
 | ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
-| reorder unit, trial | small, 40% | 5839703 | running |  |  |  |  |  |  | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40` |
-| reorder unit, trial with cell padding | small, 40% | fd38dc0 | running |  |  |  |  |  |  | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2` |
-| write tracker, trial | small, 40% | fd38dc0 | fails at the clock tree, hold repair at its buffer limit at -205.8 ps |  |  |  |  |  |  | `make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40` |
+| reorder unit, trial | small, 40%, no padding | 5839703 | 8,720 | 1,180.5 um2 | 0 | +760.0 ps | +33.6 ps (WC) | 0 | 109 min | `make pnr-resp_rob` (at 5839703, small row) |
+| reorder unit, trial | small, 40%, padding | fd38dc0 | 8,733 | 1,181.2 um2 | 0 | +759.8 ps | +32.7 ps (WC) | 0 | 40 min | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2` |
+| write tracker, trial | small, 40%, no padding | fd38dc0, earlier RTL | fails at the clock tree, hold repair at its buffer limit at -205.8 ps |  |  |  |  |  |  | `make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40` |
 | ordering table, trial | small, 40% | earlier, 50 ps budget | stopped in detailed routing, 5,191 violations after the first pass |  |  |  |  |  |  | `make pnr-order_table` (small row of an earlier Makefile) |
 
 The worst hold slack is the worst hold path over both corners, marked (WC)
@@ -301,8 +302,10 @@ reading, or a point that is not met. No test of `make test` fails and
   the clock tree step, and its run was still in detailed routing when these
   figures were taken. The front end has not been rerun with the 150 ps input
   budget. The error unit, laid out at 10% utilization for its 3,563 pins, was
-  stopped in its first detailed routing pass. The reorder unit, read tracker,
-  ordering table and write tracker have not been run at the mid build.
+  stopped in its first detailed routing pass. It has 610 pins since the last
+  RTL changes, and its row is now at 40%, but it has not been run again. The
+  reorder unit, read tracker, ordering table and write tracker have not been
+  run at the mid build.
   - The 150 ps minimum input delay clears hold repair at the clock tree step
     on the fabric port and the reorder unit, but not on the write tracker. At
     the small build its tree gives the flops and macros 244 to 493 ps of
@@ -312,11 +315,13 @@ reading, or a point that is not met. No test of `make test` fails and
     unit's own tree, and the SDC has not been changed for this.
   - Detailed routing sets the run time. The reorder unit at the small build
     (8,124 cells) took 28 minutes for its first routing pass, which left 1,482
-    violations, 1,153 of them on M2. Cell padding, meant to leave room for pin
-    access on M2, was still being tried on the same unit. Whether a unit of
-    20,000 to 40,000 cells routes in reasonable time with settings in
-    `syn/config.mk` alone is still open, because the write tracker trial
-    stopped at the clock tree.
+    violations, 1,153 of them on M2, and 109 minutes in all. Padding the cells
+    cut its pin access from 15 CPU minutes to 1 and its routing from 59 to 43
+    CPU minutes, with as many violations, and is now set for every unit
+    without macros. On the write tracker the padding failed placement, so the
+    units with macros are not padded. Whether a unit of 20,000 to 40,000 cells
+    routes in reasonable time with settings in `syn/config.mk` alone is still
+    open, because the write tracker trial stopped at the clock tree.
   - The top is not laid out. Its only logic, one assignment, and the wiring
     between the units would be placed by an assembly of the laid-out units as
     blocks, which has not been tried.
