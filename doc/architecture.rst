@@ -1274,28 +1274,16 @@ Results
      - 60 min
      - ``make pnr-apb_regs``
    * - address map
-     - mid, 40%
-     - same RTL, previous release's flow
-     - 4,111
-     - 4,906
-     - 500.1
-     - 0
-     - +193.7
-     - +144.4
-     - 0
-     - 40 min
-     - ``make pnr-addr_map``
-   * - address map
      - mid, 40%, padding
      - 45de86b
      - 4,111
-     - running
-     -
-     -
-     -
-     -
-     -
-     -
+     - 4,922
+     - 503.8
+     - 0
+     - +171.4
+     - +247.0
+     - 0
+     - 16 min
      - ``make pnr-addr_map``
    * - snoop engine
      - mid, 20%
@@ -1325,7 +1313,7 @@ Results
      - mid, 20%
      - 5839703
      - 12,198
-     - running, log in /work/runs/pnr/build/pnr/fabric_port
+     - running, log in /work/runs/pnr/build/pnr/fabric_port/flow.log
      -
      -
      -
@@ -1346,10 +1334,10 @@ Results
      -
      - ``make pnr-axi_front``
    * - reorder unit
-     - mid, 40%
-     - -
+     - mid, 40%, padding
+     - a54ff43
      - 21,450
-     - not run
+     - running, log in /work/wt/layout/build/pnr/resp_rob/flow.log
      -
      -
      -
@@ -1446,13 +1434,14 @@ Cells (synthesis) are the unit's cells in the hierarchical synthesis of its
 build (``make synth-mid``, ``make synth-small``). Cells (layout) and area are
 the flow's final standard-cell count and area, with the buffers it inserted.
 Run time is the sum of the flow's step times with 2 threads on a shared
-machine (3 for the earlier address map run). The hold figure is the worst
+machine. The hold figure is the worst
 hold path over both corners. Where it fell at WC it is marked (WC), and the
 BC hold slack is then no smaller. RTL is the commit the run was made on.
 "Earlier, 50 ps budget" marks a run made before this release's last RTL
 changes and with the old 50 ps minimum input delay, whose commit was not
-recorded. The address map was laid out with the slang front end of the
-previous release on the same address map RTL. The maintenance run peaked at
+recorded. The address map run of the previous release's flow (4,906 cells,
++193.7 ps, 40 minutes with 3 threads) is replaced by the run above on the
+same RTL, which took 16 minutes with the padding. The maintenance run peaked at
 2.7 GB and the APB registers at 2.4 GB.
 
 The pins of a unit must fit along its die edge, about ten per micron, so the

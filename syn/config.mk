@@ -72,13 +72,13 @@ export MACRO_PLACE_HALO = 2 2
 # Cells are padded by two sites in global placement and one in detailed
 # placement, so that no two cells abut. Pin access of abutting ASAP7 cells
 # took 15 CPU minutes of the reorder unit's global and detailed routing at
-# the small build, and 1 minute with the padding. Global and detailed routing
-# took 43 CPU minutes against 59, the router still needed four passes, and
-# the run passed with the same slack. The placement density is then found
-# from the padded cells. The write tracker, with 17
-# macros and 3,022 pins, could not be placed with any padding at 40%
-# utilization, so it and the read tracker, which hold the small build's other
-# macros, are not padded.
+# the small build, and 1 minute with the padding. Global and detailed
+# routing took 43 CPU minutes against 59, the router still needed four
+# passes, and the run passed with the same slack. The placement density is
+# then found from the padded cells. The write tracker, with 17 macros and
+# 3,022 pins, could not be placed with any padding at 40% utilization, so it
+# and the read tracker, which hold the small build's other macros, are not
+# padded.
 UNPADDED_UNITS = read_tracker write_tracker
 padded = $(if $(filter $(UNPADDED_UNITS),$(UNIT)),,yes)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(if $(padded),2,0)

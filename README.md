@@ -218,13 +218,12 @@ end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
 |---|---|---|---|---|---|---|---|---|---|---|
 | maintenance and atomics | mid, 40% | earlier, 50 ps budget | 3,095 | 415.8 um2 | 0 | +1,215.7 ps | +10.1 ps (WC) | 0 | 26 min | `make pnr-maint_atomic` |
 | APB registers | mid, 40% | earlier, 50 ps budget | 5,917 | 722.1 um2 | 0 | +540.5 ps | +10.3 ps (WC) | 0 | 60 min | `make pnr-apb_regs` |
-| address map | mid, 40% | same RTL, previous release's flow | 4,906 | 500.1 um2 | 0 | +193.7 ps | +144.4 ps | 0 | 40 min | `make pnr-addr_map` |
-| address map | mid, 40%, padding | 45de86b | running |  |  |  |  |  |  | `make pnr-addr_map` |
+| address map | mid, 40%, padding | 45de86b | 4,922 | 503.8 um2 | 0 | +171.4 ps | +247.0 ps | 0 | 16 min | `make pnr-addr_map` |
 | snoop engine | mid, 20% | earlier, 50 ps budget | 7,601 | 894.9 um2 | 0 | +408.4 ps | +10.2 ps (WC) | 0 | 62 min | `make pnr-snoop_engine` |
 | error unit | mid, 10% | earlier, 50 ps budget, 3,563 pins | stopped in its first detailed routing pass (3,052 violations) after about 80 min |  |  |  |  |  |  | `make pnr-error_unit` |
-| fabric port | mid, 20% | 5839703 | running, log in /work/runs/pnr/build/pnr/fabric_port |  |  |  |  |  |  | `make pnr-fabric_port` |
+| fabric port | mid, 20% | 5839703 | running, log in /work/runs/pnr/build/pnr/fabric_port/flow.log |  |  |  |  |  |  | `make pnr-fabric_port` |
 | front end | mid, 40% | earlier, 50 ps budget | fails at the clock tree, hold repair at its buffer limit at -66.7 ps |  |  |  |  |  |  | `make pnr-axi_front` |
-| reorder unit | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-resp_rob` |
+| reorder unit | mid, 40%, padding | a54ff43 | running, log in /work/wt/layout/build/pnr/resp_rob/flow.log |  |  |  |  |  |  | `make pnr-resp_rob` |
 | read tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-read_tracker` |
 | write tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-write_tracker` |
 | ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
@@ -244,12 +243,18 @@ section of the Microarchitecture document explains.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
-| `top_random_small` at seed 3 on the netlist | passes (17,285 cycles) | `make gate-test` |
+| `top_random_small` at seed 3 on the netlist | passes (11,402 cycles) | `make gate-test` |
 | From X in Icarus, every control output known after reset | passes (2,121 cycles) | `make gate-reset` |
 
-The gate-level runs used the small-build netlist of commit fd38dc0 from `make
-synth-small` (102,920 cells and 26 register-file macros, ABC speed script),
-with the project's own models of the macros.
+The gate-level runs used the small-build netlist of commit 45de86b from `make
+synth-small` (103,251 cells and 26 register-file macros, ABC speed script),
+with the project's own models of the macros. That commit has the error
+reporting changes of this release (error unit, write and read trackers) but
+not the registered allocation pipeline merged after it (ordering table, read
+tracker, front end and maintenance unit).
+The same checks on the netlist of fd38dc0 passed too (17,285 and 2,121
+cycles), and a run on the merged pipeline was still going when these figures
+were taken.
 
 `make regress` ran all 308 runs of `dv/regress.list` on this release in 13
 minutes with 6 jobs on the shared machine, including the full-build
@@ -295,18 +300,19 @@ reading, or a point that is not met. No test of `make test` fails and
     the AW splitter through the ordering table into the read tracker's
     entry state. Moving it to the link stage changes the read tracker's
     ports and was not done.
-- Layout, so there is no release 1.0. No unit has yet been laid out clean at
-  its size in `make pnr` on this release's RTL with the present SDC. The
-  maintenance unit, the APB registers, the snoop engine and the address map
-  passed in earlier runs, the address map with the flow of the previous
-  release on the same RTL. With the 150 ps input budget the fabric port passed
-  the clock tree step, and its run was still in detailed routing when these
+- Layout, so there is no release 1.0. Of the units at their size in `make
+  pnr`, only the address map has been laid out clean on this release's RTL
+  with the present config and SDC. The maintenance unit, the APB registers
+  and the snoop engine passed in earlier runs with the 50 ps input budget, and
+  the maintenance unit's RTL has changed since. With the 150 ps input budget
+  the fabric port passed the clock tree step, and its run and the reorder
+  unit's run at the mid build were still in detailed routing when these
   figures were taken. The front end has not been rerun with the 150 ps input
   budget. The error unit, laid out at 10% utilization for its 3,563 pins, was
   stopped in its first detailed routing pass. It has 610 pins since the last
   RTL changes, and its row is now at 40%, but it has not been run again. The
-  reorder unit, read tracker, ordering table and write tracker have not been
-  run at the mid build.
+  read tracker, ordering table and write tracker have not been run at the mid
+  build.
   - The 150 ps minimum input delay clears hold repair at the clock tree step
     on the fabric port and the reorder unit, but not on the write tracker. At
     the small build its tree gives the flops and macros 244 to 493 ps of
