@@ -49,7 +49,8 @@ export SYNTH_MINIMUM_KEEP_SIZE = 200
 # full build keeps the area script, with which the whole run took 1 h 42 min.
 # Its ABC step took 39 minutes, and with the speed script that step was still
 # on the R list after 53 minutes, so the speed run was stopped unfinished.
-export ABC_AREA = $(if $(filter full,$(SYNTH_BUILD)),1,0)
+# A unit synthesized alone at the full build uses the speed script.
+export ABC_AREA = $(if $(and $(filter full,$(SYNTH_BUILD)),$(filter top,$(UNIT))),1,0)
 
 # CORNERS
 export CORNER = WC
