@@ -137,6 +137,7 @@ module iocb_resp_rob_rlist #(
   reg alloc_older_first_valid;
   reg [RT_INDEX_WIDTH-1:0] alloc_older_first;
   integer select;
+  integer shift;
 
   assign burst_alloc = s_rburst_valid & free_valid;
 
@@ -401,6 +402,9 @@ module iocb_resp_rob_rlist #(
   reg prefer_local_reg;
   wire [STAGE_COUNT_WIDTH-1:0] stage_count;
   wire [READ_TRACKERS-1:0] line_candidate;
+  wire [READ_TRACKERS-1:0] upper_request;
+  reg [READ_TRACKERS-1:0] upper_below;  // requests below each tracker
+  reg [READ_TRACKERS-1:0] lower_below;
   wire [READ_TRACKERS-1:0] upper_grant;
   wire [READ_TRACKERS-1:0] lower_grant;
   wire [READ_TRACKERS-1:0] line_grant;
@@ -416,12 +420,13 @@ module iocb_resp_rob_rlist #(
   wire [R_INDEX_WIDTH-1:0] local_index;
 
   assign line_candidate = (head_first | follow_now) & rt_ready;
+  assign upper_request = line_candidate & above_last_reg;
 
   iocb_priority_picker #(
       .N(READ_TRACKERS),
       .GROUP(PICK_GROUP)
   ) u_upper_picker (
-      .request(line_candidate & above_last_reg),
+      .request(upper_request),
       .grant  (upper_grant),
       .valid  (upper_valid)
   );
@@ -436,6 +441,18 @@ module iocb_resp_rob_rlist #(
   );
 
   assign line_grant = upper_valid ? upper_grant : lower_grant;
+
+  // The trackers above the granted one are those with a request below them,
+  // so the next round's mask is a prefix OR of the requests. It runs beside
+  // the pickers and keeps the grant encoder and a shift off that path.
+  always @* begin
+    upper_below = upper_request << 1;
+    lower_below = line_candidate << 1;
+    for (shift = 1; shift < READ_TRACKERS; shift = shift * 2) begin
+      upper_below = upper_below | (upper_below << shift);
+      lower_below = lower_below | (lower_below << shift);
+    end
+  end
 
   iocb_onehot_encoder #(
       .N(READ_TRACKERS)
@@ -474,7 +491,7 @@ module iocb_resp_rob_rlist #(
     end else if (pick) begin
       prefer_local_reg <= ~pick_local;
       if (~pick_local) begin
-        above_last_reg <= {READ_TRACKERS{1'b1}} << line_index << 1;
+        above_last_reg <= upper_valid ? upper_below : lower_below;
       end
     end
   end
