@@ -168,6 +168,109 @@ Tests
        a broken form and an unmapped atomic. The test checks B and R itself
        and runs without the scoreboard, so only the reference model's checks
        on the fabric messages cover it.
+   * - retire meeting a new line
+     - top_sweep_retire_small, _mid, _full
+     - write A of ID 1 is granted so that it commits from eight cycles
+       before to eight after the acceptance of the next write of ID 1, of a
+       read of ID 1 to A's line, or of a write of ID 2 to A's line. The
+       younger write must commit after A, the read must be sent no earlier
+       than A's write-back and return A's bytes, and the write of ID 2 must
+       ask for ownership no earlier than A's write-back. Every offset must
+       be reached.
+   * - read and write of one line
+     - top_sweep_read_write_small, _mid, _full
+     - a write and a read of one line accepted in one cycle and up to three
+       cycles apart either way, same or other ID, relaxed or not, with and
+       without ID-based ordering (the read on another tag). Only the
+       write's grant is held. A read behind a write of its ID must be sent
+       no earlier than the write-back and return its bytes, and a read ahead
+       of the write must complete while the write still waits.
+   * - barrier at a stalled table
+     - top_sweep_barrier_stall_small, _mid
+     - two-line writes take every write tracker with their grants held, then
+       a barrier, a device write, a device read, a write of ID 1, a second
+       device write and a coherent read. The grants are let go from three
+       cycles before to eight after the barrier's acceptance, together or
+       three cycles apart. The barrier's B, the later ownership request and
+       the device writes must come no earlier than the last older
+       write-back, and the device accesses must go one at a time in order.
+       When the grants are let go six or more cycles after the barrier, the
+       coherent read must be sent before the last older write-back.
+   * - read frontier and write links
+     - top_sweep_frontier_small, _mid, _full
+     - on one ID, a two-line write at cycle 0 and a one-line write at
+       cycle 1, with two reads at cycles d and d + 1 for d from -3 to 3. One
+       read goes to a line of the writes, and the other completes locally
+       (FIXED, a three-beat WRAP or unmapped). Reads accepted before the
+       first write must complete while its grant is held, a read behind a
+       write of its line must be sent no earlier than its write-back, and
+       R order, data and ordering points come from the scoreboard. The full
+       build fails (see the known issues). There the home granted the
+       younger write of the read's line before it answered the read, then
+       held the read as H4 requires, and the write-back waited for the held
+       first write, which was accepted after the read.
+   * - atomic beside a read burst
+     - top_sweep_atomic_reads_small, _mid
+     - held two-line reads take all but two read trackers, then a four-line
+       read of ID 1 and an atomic of ID 1 or 2, to a line of the burst or
+       another line, are accepted up to four cycles apart either way. The
+       held reads are let go one or ten cycles later. The read burst and the
+       atomic must both complete within 400 cycles of the release, with the
+       old value and R order checked by the scoreboard.
+   * - reset during the sweeps
+     - top_sweep_reset_small, _mid
+     - cases of the retire sweep and of an atomic beside a read are cut by
+       a reset from four cycles before to four after their meeting. An AW,
+       an AR and an APB read of ID come in the first cycle after each reset
+       and must be taken in that cycle, the home must hold a committed
+       prefix of every line, and a clean case must pass after each reset.
+   * - error log fields
+     - top_error_fields_small, _mid
+     - every error source in turn (unmapped and refused bursts on AW and AR,
+       grant error on the second line of a burst, AW poison, poisoned
+       GRANT_DATA, device COMPLETION error, read data error on the third line
+       of a burst, read poison, CLEAN error, atomic result error, write and
+       read timeouts, an undefined snoop opcode and a GRANT to a read
+       tracker). ERR_INFO, ERR_ADDR and ERR_TAG must hold the type, ID,
+       address and tag of the failing request, and every count and
+       INT_STATUS bit must match the model. Then pairs: two read data errors
+       or two grant errors one to four cycles apart must log the first, a
+       grant error and a read data error up to two cycles apart must log one
+       of them whole, and AW and AR local errors up to two cycles apart must
+       log the earlier one, the AW in a shared cycle.
+   * - stream lists with mixed ID-based ordering
+     - top_order_ido_lists_small, _mid
+     - four ordered writes of ID 0 to four lines, W1 tag 1 with ID-based
+       ordering, W2 tag 2 without, W3 tag 3 with and W4 tag 3 without. The
+       home grants W3 and W4 after about 90 cycles and W1 and W2 after about
+       150. W4 must commit after W1, W2 and W3, W2 after W1, and a CPU
+       reading W1 to W3 once W4 is written back must see their data. W3 may
+       pass W1 and W2. Four rounds, full and partial lines.
+   * - barrier first and after idle
+     - top_barrier_first_idle_small, _mid
+     - a barrier as the first write after reset (twice) and after 2,000
+       idle cycles (twice), each followed by writes and a read. Every
+       barrier must get its B and the writes behind it must drain.
+   * - barrier and read of one line
+     - top_barrier_read_line_small, _mid
+     - a barrier of ID 2 and a read of ID 3 to one line accepted in one
+       cycle, with no write for 300 cycles and in every other round an older
+       write of the line waiting 40 cycles for its grant. The read must
+       complete within 300 cycles, and a later write of the line must drain.
+   * - write then read of another ID
+     - top_write_read_other_id_small, _mid
+     - a write of ID 0 and a read of ID 1 to one line, the read accepted
+       zero to four cycles after the write, whose grant is held ten cycles.
+       The data is free by the specification, so the scoreboard accepts any
+       allowed version, and the read must complete. Full and partial writes.
+   * - read ahead of a granted younger write
+     - top_read_younger_grant_small, _mid
+     - a read of ID 3 to line X, then writes of ID 3 to line Y (grant held)
+       and to line X, zero to four cycles later. The home grants in two
+       cycles and answers reads in sixty, so X is granted while the read is
+       outstanding and the home holds the read (H4). The read must complete
+       while the grant of Y is held, because both writes were accepted after
+       it. Both builds fail (see the known issues).
 
 Far atomics
 -----------
