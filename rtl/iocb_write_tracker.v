@@ -1,6 +1,7 @@
 // Write trackers with the ownership buffer, ownership requests and in-order commit.
 module iocb_write_tracker #(
     parameter ADDR_WIDTH = 48,
+    parameter ID_WIDTH = 8,
     parameter WRITE_TRACKERS = 128,
     parameter B_BURSTS = 128,
     parameter READ_TRACKERS = 256
@@ -18,6 +19,8 @@ module iocb_write_tracker #(
     wt_alloc_poison,
     wt_alloc_bidx,
     wt_alloc_rt_index,
+    wt_alloc_id,
+    wt_alloc_tag,
     obuf_write_valid,
     obuf_write_index,
     obuf_write_data,
@@ -94,7 +97,9 @@ module iocb_write_tracker #(
     s_wdat_error,
     err_valid,
     err_type,
-    err_index,
+    err_line,
+    err_id,
+    err_tag,
     err_counts
 );
 
@@ -120,6 +125,8 @@ module iocb_write_tracker #(
   input wire wt_alloc_poison;
   input wire [B_INDEX_WIDTH-1:0] wt_alloc_bidx;
   input wire [RT_INDEX_WIDTH-1:0] wt_alloc_rt_index;
+  input wire [ID_WIDTH-1:0] wt_alloc_id;
+  input wire [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
   input wire obuf_write_valid;
   input wire [WT_INDEX_WIDTH-1:0] obuf_write_index;
   input wire [IOCB_LINE_WIDTH-1:0] obuf_write_data;
@@ -198,7 +205,9 @@ module iocb_write_tracker #(
   input wire [IOCB_FAB_ERROR_WIDTH-1:0] s_wdat_error;
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
-  output wire [WT_INDEX_WIDTH-1:0] err_index;
+  output wire [LINE_ADDR_WIDTH-1:0] err_line;
+  output wire [ID_WIDTH-1:0] err_id;
+  output wire [IOCB_TAG_WIDTH-1:0] err_tag;
   output wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
 
   localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
@@ -222,6 +231,8 @@ module iocb_write_tracker #(
   endfunction
 
   // TRACKER VECTORS
+  wire [WRITE_TRACKERS*ID_WIDTH-1:0] id_flat;
+  wire [WRITE_TRACKERS*IOCB_TAG_WIDTH-1:0] tag_flat;
   wire [WRITE_TRACKERS*IOCB_HOME_WIDTH-1:0] home_flat;
   wire [WRITE_TRACKERS*B_INDEX_WIDTH-1:0] bidx_flat;
   wire [WRITE_TRACKERS*IOCB_AXI_RESP_WIDTH-1:0] resp_flat;
@@ -245,13 +256,6 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS-1:0] err_timeout;
   wire [WRITE_TRACKERS-1:0] err_protocol;
   wire [WRITE_TRACKERS-1:0] err_protocol_data;
-  wire [WRITE_TRACKERS-1:0] event_grant;
-  wire [WRITE_TRACKERS-1:0] event_poison_in;
-  wire [WRITE_TRACKERS-1:0] event_poison_out;
-  wire [WRITE_TRACKERS-1:0] event_completion;
-  wire [WRITE_TRACKERS-1:0] event_timeout;
-  wire [WRITE_TRACKERS-1:0] event_protocol;
-  wire [WRITE_TRACKERS-1:0] event_protocol_data;
   wire [WRITE_TRACKERS-1:0] report_grant;
   wire [WRITE_TRACKERS-1:0] report_poison_in;
   wire [WRITE_TRACKERS-1:0] report_poison_out;
@@ -372,14 +376,108 @@ module iocb_write_tracker #(
       .m_ack_home(m_ack_home)
   );
 
+  // ANSWER REGISTERS
+  // Fabric answers are registered again here, one copy per group of
+  // ANSWER_LANES entries, because a single register of the fabric port
+  // cannot drive every entry in a cycle. A group copy loads only for an
+  // answer to its group, so an entry acts on an answer one cycle after the
+  // port. The tick is delayed with them, so an answer in the cycle of a tick
+  // still wins.
+  localparam ANSWER_LANES = (WRITE_TRACKERS < 16) ? WRITE_TRACKERS : 16;
+  localparam ANSWER_GROUPS = (WRITE_TRACKERS + ANSWER_LANES - 1) / ANSWER_LANES;
+  localparam LANE_WIDTH = $clog2(ANSWER_LANES);
+
+  reg [ANSWER_GROUPS-1:0] group_rsp_valid_reg;
+  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_rsp_lane_reg;
+  reg [ANSWER_GROUPS*IOCB_FAB_OPCODE_WIDTH-1:0] group_rsp_opcode_reg;
+  reg [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_rsp_error_reg;
+  reg [ANSWER_GROUPS-1:0] group_dat_valid_reg;
+  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_dat_lane_reg;
+  reg [ANSWER_GROUPS-1:0] group_dat_poison_reg;
+  reg [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_dat_error_reg;
+  reg [ANSWER_GROUPS-1:0] group_regrant_valid_reg;
+  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_regrant_lane_reg;
+  reg answer_tick_reg;
+  reg [WT_INDEX_WIDTH-1:0] answer_index_reg;  // for the device completion
+
+  genvar group;
+  generate
+    for (group = 0; group < ANSWER_GROUPS; group = group + 1) begin : g_answer
+      wire rsp_here;
+      wire dat_here;
+      wire regrant_here;
+
+      if (ANSWER_GROUPS == 1) begin : g_single
+        assign rsp_here = s_wrsp_valid;
+        assign dat_here = s_wdat_valid;
+        assign regrant_here = s_wregrant_valid;
+      end else begin : g_select
+        localparam [WT_INDEX_WIDTH-LANE_WIDTH-1:0] GROUP_NUMBER = group;
+
+        assign rsp_here = s_wrsp_valid &
+            (s_wrsp_index[WT_INDEX_WIDTH-1:LANE_WIDTH] == GROUP_NUMBER);
+        assign dat_here = s_wdat_valid &
+            (s_wdat_index[WT_INDEX_WIDTH-1:LANE_WIDTH] == GROUP_NUMBER);
+        assign regrant_here = s_wregrant_valid &
+            (s_wregrant_index[WT_INDEX_WIDTH-1:LANE_WIDTH] == GROUP_NUMBER);
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          group_rsp_valid_reg[group] <= 1'b0;
+          group_dat_valid_reg[group] <= 1'b0;
+          group_regrant_valid_reg[group] <= 1'b0;
+        end else begin
+          group_rsp_valid_reg[group] <= rsp_here;
+          group_dat_valid_reg[group] <= dat_here;
+          group_regrant_valid_reg[group] <= regrant_here;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rsp_here) begin
+          group_rsp_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wrsp_index[LANE_WIDTH-1:0];
+          group_rsp_opcode_reg[group*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH] <= s_wrsp_opcode;
+          group_rsp_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH] <= s_wrsp_error;
+        end
+        if (dat_here) begin
+          group_dat_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wdat_index[LANE_WIDTH-1:0];
+          group_dat_poison_reg[group] <= s_wdat_poison;
+          group_dat_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH] <= s_wdat_error;
+        end
+        if (regrant_here) begin
+          group_regrant_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wregrant_index[LANE_WIDTH-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_tick_reg <= 1'b0;
+    end else begin
+      answer_tick_reg <= timeout_tick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_wrsp_valid) begin
+      answer_index_reg <= s_wrsp_index;
+    end
+  end
+
   // TRACKERS
   genvar tracker;
   generate
     for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_tracker
       localparam [WT_INDEX_WIDTH-1:0] TRACKER_INDEX = tracker;
+      localparam integer GROUP = tracker / ANSWER_LANES;
+      localparam integer LANE_NUMBER = tracker % ANSWER_LANES;
+      localparam [LANE_WIDTH-1:0] LANE = LANE_NUMBER[LANE_WIDTH-1:0];
 
       iocb_write_tracker_entry #(
           .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+          .ID_WIDTH(ID_WIDTH),
           .B_INDEX_WIDTH(B_INDEX_WIDTH),
           .RT_INDEX_WIDTH(RT_INDEX_WIDTH)
       ) u_entry (
@@ -394,6 +492,8 @@ module iocb_write_tracker #(
           .alloc_bidx(wt_alloc_bidx),
           .alloc_opcode(wt_alloc_opcode),
           .alloc_rt_index(wt_alloc_rt_index),
+          .alloc_id(wt_alloc_id),
+          .alloc_tag(wt_alloc_tag),
           .line_done_valid(line_done_valid & (line_done_index == TRACKER_INDEX)),
           .line_done_full(&line_done_mask),
           .may_request(wt_may_request[tracker]),
@@ -401,13 +501,16 @@ module iocb_write_tracker #(
           .send_valid(request_send[tracker]),
           .launch_valid((request_launch & (m_wreq_index == TRACKER_INDEX)) |
                         (device_launch & (m_wb_index == TRACKER_INDEX))),
-          .rsp_valid(s_wrsp_valid & (s_wrsp_index == TRACKER_INDEX)),
-          .rsp_opcode(s_wrsp_opcode),
-          .rsp_error(s_wrsp_error),
-          .dat_valid(s_wdat_valid & (s_wdat_index == TRACKER_INDEX)),
-          .dat_poison(s_wdat_poison),
-          .dat_error(s_wdat_error),
-          .regrant_valid(s_wregrant_valid & (s_wregrant_index == TRACKER_INDEX)),
+          .rsp_valid(group_rsp_valid_reg[GROUP] &
+                     (group_rsp_lane_reg[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE)),
+          .rsp_opcode(group_rsp_opcode_reg[GROUP*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH]),
+          .rsp_error(group_rsp_error_reg[GROUP*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH]),
+          .dat_valid(group_dat_valid_reg[GROUP] &
+                     (group_dat_lane_reg[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE)),
+          .dat_poison(group_dat_poison_reg[GROUP]),
+          .dat_error(group_dat_error_reg[GROUP*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH]),
+          .regrant_valid(group_regrant_valid_reg[GROUP] &
+                         (group_regrant_lane_reg[GROUP*LANE_WIDTH+:LANE_WIDTH] == LANE)),
           .release_valid(snp_release_valid & (snp_release_index == TRACKER_INDEX)),
           .commit_valid(commit_onehot[tracker]),
           .device_issue_valid(device_issue_onehot[tracker]),
@@ -425,9 +528,11 @@ module iocb_write_tracker #(
           .report_timeout(report_timeout[tracker]),
           .report_protocol(report_protocol[tracker]),
           .report_protocol_data(report_protocol_data[tracker]),
-          .timeout_tick(timeout_tick),
+          .timeout_tick(answer_tick_reg),
           .busy(wt_busy[tracker]),
           .line(wt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
+          .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
+          .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
           .home(home_flat[tracker*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH]),
           .bidx(bidx_flat[tracker*B_INDEX_WIDTH+:B_INDEX_WIDTH]),
           .resp(resp_flat[tracker*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH]),
@@ -451,13 +556,6 @@ module iocb_write_tracker #(
           .err_timeout(err_timeout[tracker]),
           .err_protocol(err_protocol[tracker]),
           .err_protocol_data(err_protocol_data[tracker]),
-          .event_grant(event_grant[tracker]),
-          .event_poison_in(event_poison_in[tracker]),
-          .event_poison_out(event_poison_out[tracker]),
-          .event_completion(event_completion[tracker]),
-          .event_timeout(event_timeout[tracker]),
-          .event_protocol(event_protocol[tracker]),
-          .event_protocol_data(event_protocol_data[tracker]),
           .finish(finish[tracker])
       );
     end
@@ -575,6 +673,10 @@ module iocb_write_tracker #(
   );
 
   // WRITE-BACK PATH
+  // Grant data is written at the port, a cycle before its entry takes the
+  // answer. data_expected already leaves out an entry that takes another
+  // answer in this cycle, so a data message that the entry will drop writes
+  // nothing.
   wire grant_write_valid;
 
   assign grant_write_valid = s_wdat_valid & data_expected[s_wdat_index];
@@ -647,7 +749,7 @@ module iocb_write_tracker #(
   wire [WT_INDEX_WIDTH-1:0] device_answer_index;
 
   assign device_answered = |answer_device;
-  assign device_answer_index = s_wrsp_index;
+  assign device_answer_index = answer_index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -702,6 +804,8 @@ module iocb_write_tracker #(
 
   // ERROR REPORTS AND COUNTS
   iocb_write_tracker_report #(
+      .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+      .ID_WIDTH(ID_WIDTH),
       .WRITE_TRACKERS(WRITE_TRACKERS)
   ) u_report (
       .clk(clk),
@@ -713,13 +817,9 @@ module iocb_write_tracker #(
       .err_timeout(err_timeout),
       .err_protocol(err_protocol),
       .err_protocol_data(err_protocol_data),
-      .event_grant(event_grant),
-      .event_poison_in(event_poison_in),
-      .event_poison_out(event_poison_out),
-      .event_completion(event_completion),
-      .event_timeout(event_timeout),
-      .event_protocol(event_protocol),
-      .event_protocol_data(event_protocol_data),
+      .line_flat(wt_line_flat),
+      .id_flat(id_flat),
+      .tag_flat(tag_flat),
       .report_grant(report_grant),
       .report_poison_in(report_poison_in),
       .report_poison_out(report_poison_out),
@@ -729,7 +829,9 @@ module iocb_write_tracker #(
       .report_protocol_data(report_protocol_data),
       .err_valid(err_valid),
       .err_type(err_type),
-      .err_index(err_index),
+      .err_line(err_line),
+      .err_id(err_id),
+      .err_tag(err_tag),
       .err_counts(err_counts)
   );
 
