@@ -512,7 +512,8 @@ for paths between units, and the flat run is the better guide to the logic
 depth of such a path.
 
 ``syn/config.mk`` selects the ABC speed script for the small and mid builds
-and the area script for the full build. On the mid build the speed script
+and for a unit synthesized alone at any build, and the area script for the
+whole full build. On the mid build the speed script
 gave -218.4 ps of worst slack against -347.3 ps with the area script and 6%
 less area, for 1.5 times the CPU time in Yosys. At the full build the ABC
 step took 39 minutes with the area script. With the speed script it was still
@@ -948,6 +949,109 @@ but the table has not been synthesized again since that change. A full run
 of the table alone was stopped after about 50 minutes in the ABC mapping of
 the table's own level, which holds the 256 flattened read entries, so the
 full build has no unit figures of the current RTL.
+
+The reorder unit, fabric port, snoop engine, address map and APB registers
+were synthesized alone at the full build with the ABC speed script and every
+port budgeted 600 ps in and out (``make synth-unit-full-<unit>``). Each run
+was made on the commit named in the table, two at a time on the shared
+machine (load average about 20 on 8 cores). Flops are summed over the unit's
+kept modules. Most of the reorder unit's time went into the ABC mapping of
+the R list (``iocb_resp_rob_rlist``).
+
+.. list-table:: Units alone at the full build, speed script, ASAP7 slow corner, 2.222 ns
+   :header-rows: 1
+   :widths: 14 9 7 7 35 9 8 11
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst path (start to end)
+     - Slack (ps)
+     - Wall time
+     - Commit
+   * - ``fabric_port``
+     - 37,791
+     - 6,469
+     - 0
+     - ``s_fab_rsp_txn[0]`` to ``u_dispatch/err_count_reg[2]``
+     - +589.4
+     - 5 min
+     - 574f30a
+   * - ``snoop_engine``
+     - 26,966
+     - 766
+     - 0
+     - ``wt_busy[57]`` to ``snp_hold_valid``
+     - +339.2
+     - 13 min
+     - 574f30a
+   * - ``addr_map``
+     - 4,111
+     - 0
+     - 0
+     - ``aw_addr[31]`` to ``aw_type[1]``
+     - +402.0
+     - 4 min
+     - 574f30a
+   * - ``apb_regs``
+     - 4,804
+     - 727
+     - 0
+     - ``s_apb_paddr[9]`` to ``int_clear[0]``
+     - +635.0
+     - 4 min
+     - 574f30a
+   * - ``resp_rob``, RTL before the start pick change
+     - 201,806
+     - 29,200
+     - 2 x 128x64
+     - ``u_rlist/picked_tracker_reg[0]`` to ``u_rlist/above_last_reg[41]``
+     - +227.8
+     - 99 min
+     - 574f30a
+   * - ``resp_rob``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     - c277512
+   * - ``error_unit``
+     - 3,299
+     - 461
+     - 0
+     - ``fp_err_valid`` to ``increment_reg[62]``
+     - +1,048.5
+     - 4 min
+     - e133c3d
+The fabric port's worst path counts the protocol errors of an inbound
+response, and its worst path into a flop of another kept module is +795.7 ps
+(``s_fab_rsp_txn[0]`` to a read wait flop of ``u_pending``). The snoop
+engine's worst path is the hold decision, which is combinational from the
+current ``wt_*`` vectors (see Snoop engine). It runs from ``wt_busy`` through
+the encoder of the hit tracker and its compare with ``wt_commit_index`` to
+``snp_hold_valid``. Its worst path into a flop is +682.9 ps. The address map has
+no flops, and its path is the page compare and region pick from the start
+address to the region type. The APB registers' worst path into a flop is
++1,125.6 ps. The error unit was run after its error reports took their own
+fields, which removed its per-tracker ID and tag inputs. Its worst path runs
+from the fabric port's error pulse into the increment of an error count.
+
+The reorder unit fell short of the aim in the R start pick. Its worst path
+ran from the picked tracker register (``picked_tracker_reg``), through the
+compare of a waiting first line against it, the two pickers over 256
+trackers, the grant encoder and a 256-bit shift, into the round-robin mask
+(``above_last_reg``). The trackers above the granted one are exactly those
+with a request below them, so the mask is now a prefix OR of the request
+vectors, which runs beside the pickers. The 20 worst endpoints of the earlier
+netlist were all mask bits. Leaving the mask out, its worst path was +358.7
+ps, from ``picked_tracker_reg[0]`` through the pick and the grant encoder back
+into ``picked_tracker_reg[6]`` (read with OpenSTA from the same netlist).
+The run of the current reorder unit was still in the ABC mapping of the R
+list after 50 minutes when these figures were written, so it has no measured
+figure yet. The change leaves the path into ``picked_tracker_reg`` as it was.
 
 Line data is kept in macros wherever a RAM holds it. The write-back queues
 (3 entries each), the R output FIFO (3 entries) and the W and R skid buffers

@@ -267,8 +267,15 @@ reading, or a point that is not met. No test of `make test` fails and
     and read tracker each meet the aim when synthesized alone at both builds
     with their ports budgeted 600 ps (`make synth-unit-<build>-<unit>`), so
     these are paths between units. The ordering table alone reached +265.0
-    ps at the mid build, and the full ordering table and reorder unit were
-    not synthesized alone.
+    ps at the mid build, and the full ordering table was not synthesized
+    alone. With the speed script at the full build, the fabric port
+    (+589.4 ps), snoop engine (+339.2 ps), address map (+402.0 ps) and APB
+    registers (+635.0 ps) meet the aim alone (`make synth-unit-full-<unit>`),
+    and so does the error unit with its own report fields (+1,048.5 ps).
+    The reorder unit alone was at +227.8 ps, in the round-robin mask of its R
+    start pick, which is now a prefix OR of the requests. The run of that
+    change had not finished. The earlier netlist's worst path outside the
+    mask, which the change does not touch, was +358.7 ps.
   - The kept unit boundaries cost slack on paths between units, because ABC
     maps each kept module without the timing of its inputs. A flat run of an
     earlier mid RTL had 844 ps more worst slack than the hierarchical one,
@@ -276,7 +283,8 @@ reading, or a point that is not met. No test of `make test` fails and
     flat.
   - The full build is mapped with the ABC area script, because its speed
     run was still in ABC after 53 minutes. The mid and small builds use the
-    speed script.
+    speed script, and so does a unit synthesized alone at any build
+    (`make synth-unit-<build>-<unit>`).
   - An atomic's read allocation in the cycle of its transfer still runs from
     the AW splitter through the ordering table into the read tracker's
     entry state. Moving it to the link stage changes the read tracker's
