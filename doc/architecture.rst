@@ -1026,6 +1026,15 @@ the R list (``iocb_resp_rob_rlist``).
      - +1,048.5
      - 4 min
      - e133c3d
+   * - ``maint_atomic``, RTL before the allocation pipeline change
+     - 25,913
+     - 4,605
+     - 0
+     - ``bar_alloc_valid`` to ``barrier_clear_reg[2]``
+     - +1,135.2
+     - 3 min
+     - e133c3d
+
 The fabric port's worst path counts the protocol errors of an inbound
 response, and its worst path into a flop of another kept module is +795.7 ps
 (``s_fab_rsp_txn[0]`` to a read wait flop of ``u_pending``). The snoop
@@ -1037,7 +1046,10 @@ no flops, and its path is the page compare and region pick from the start
 address to the region type. The APB registers' worst path into a flop is
 +1,125.6 ps. The error unit was run after its error reports took their own
 fields, which removed its per-tracker ID and tag inputs. Its worst path runs
-from the fabric port's error pulse into the increment of an error count.
+from the fabric port's error pulse into the increment of an error count. The
+maintenance unit was run before the restructured allocation pipeline reached
+it, and its worst path runs from a barrier allocation into the clear mask of
+the barrier table.
 
 The reorder unit fell short of the aim in the R start pick. Its worst path
 ran from the picked tracker register (``picked_tracker_reg``), through the
