@@ -1048,8 +1048,8 @@ address to the region type. The APB registers' worst path into a flop is
 fields, which removed its per-tracker ID and tag inputs. Its worst path runs
 from the fabric port's error pulse into the increment of an error count. The
 maintenance unit was run before the restructured allocation pipeline reached
-it, and its worst path runs from a barrier allocation into the clear mask of
-the barrier table.
+it, and its worst path runs from a barrier allocation into a barrier's flag
+that its set of incomplete writes is empty.
 
 The reorder unit fell short of the aim in the R start pick. Its worst path
 ran from the picked tracker register (``picked_tracker_reg``), through the
