@@ -1034,6 +1034,14 @@ the R list (``iocb_resp_rob_rlist``).
      - +1,135.2
      - 3 min
      - e133c3d
+   * - ``write_tracker``, with its own report fields
+     - 140,270
+     - 21,745
+     - 17 x 128x64
+     - ``wt_may_commit[91]`` to ``u_commit/pick_index_reg[4]``
+     - +104.8
+     - 8 min
+     - e133c3d
 
 The fabric port's worst path counts the protocol errors of an inbound
 response, and its worst path into a flop of another kept module is +795.7 ps
@@ -1050,6 +1058,14 @@ from the fabric port's error pulse into the increment of an error count. The
 maintenance unit was run before the restructured allocation pipeline reached
 it, and its worst path runs from a barrier allocation into a barrier's flag
 that its set of incomplete writes is empty.
+
+The write tracker falls short of the aim alone. Its worst path takes
+``wt_may_commit`` at the 600 ps port budget through the qualification of
+each tracker's commit request, a buffer chain that fans the result out to
+the 128 rows of the commit picker, the picker and the pick encoder into
+``u_commit/pick_index_reg``. The same input reaches ``wt_retire_valid`` at
++260.9 ps and the atomic pick at +339.7 ps. Every other kept module of the
+unit has at least +450.8 ps.
 
 The reorder unit fell short of the aim in the R start pick. Its worst path
 ran from the picked tracker register (``picked_tracker_reg``), through the

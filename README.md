@@ -272,7 +272,9 @@ reading, or a point that is not met. No test of `make test` fails and
     (+589.4 ps), snoop engine (+339.2 ps), address map (+402.0 ps) and APB
     registers (+635.0 ps) meet the aim alone (`make synth-unit-full-<unit>`),
     and so do the error unit with its own report fields (+1,048.5 ps) and
-    the maintenance unit (+1,135.2 ps).
+    the maintenance unit (+1,135.2 ps). The write tracker with its own
+    report fields is at +104.8 ps alone, from `wt_may_commit` through the
+    commit pick.
     The reorder unit alone was at +227.8 ps, in the round-robin mask of its R
     start pick, which is now a prefix OR of the requests. The run of that
     change had not finished. The earlier netlist's worst path outside the
