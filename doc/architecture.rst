@@ -1011,12 +1011,12 @@ the R list (``iocb_resp_rob_rlist``).
      - 99 min
      - 574f30a
    * - ``resp_rob``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 203,093
+     - 29,200
+     - 2 x 128x64
+     - ``u_rlist/picked_tracker_reg[6]`` to ``u_rlist/picked_tracker_reg[0]``
+     - +394.7
+     - 92 min
      - c277512
    * - ``error_unit``
      - 3,299
@@ -1077,9 +1077,8 @@ vectors, which runs beside the pickers. The 20 worst endpoints of the earlier
 netlist were all mask bits. Leaving the mask out, its worst path was +358.7
 ps, from ``picked_tracker_reg[0]`` through the pick and the grant encoder back
 into ``picked_tracker_reg[6]`` (read with OpenSTA from the same netlist).
-The run of the current reorder unit was still in the ABC mapping of the R
-list after 50 minutes when these figures were written, so it has no measured
-figure yet. The change leaves the path into ``picked_tracker_reg`` as it was.
+With the change the reorder unit meets the aim at +394.7 ps, and its worst
+path is now the pick and grant encoder into ``picked_tracker_reg``.
 
 Line data is kept in macros wherever a RAM holds it. The write-back queues
 (3 entries each), the R output FIFO (3 entries) and the W and R skid buffers

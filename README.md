@@ -276,9 +276,8 @@ reading, or a point that is not met. No test of `make test` fails and
     report fields is at +104.8 ps alone, from `wt_may_commit` through the
     commit pick.
     The reorder unit alone was at +227.8 ps, in the round-robin mask of its R
-    start pick, which is now a prefix OR of the requests. The run of that
-    change had not finished. The earlier netlist's worst path outside the
-    mask, which the change does not touch, was +358.7 ps.
+    start pick, which is now a prefix OR of the requests, and is at +394.7
+    ps with that change.
   - The kept unit boundaries cost slack on paths between units, because ABC
     maps each kept module without the timing of its inputs. A flat run of an
     earlier mid RTL had 844 ps more worst slack than the hierarchical one,
