@@ -75,8 +75,8 @@ stage that is busy stalls the earlier ones through its ready.
 Path                   Stages  Steps
 =====================  ======  ================================================
 allocation             3       front end queue head (map lookup, checks,
-                               first line), ordering table transfer (compare
-                               against the table and the bypass), link
+                               first line, key copies), ordering table
+                               transfer (compare of the key copies), link
 read issue             4       AR handshake in cycle 0, line operation in
                                cycle 1, ``rt_alloc`` in cycle 2, request
                                register in cycle 3, ``m_fab_rreq_valid`` in
@@ -130,31 +130,181 @@ dropped. The measured idle path is one cycle from AR handshake to line
 operation, and the full build hands over 64 write and 64 read lines in 66
 cycles.
 
-The ordering table compares a new line in the transfer cycle and links it in
-the next. A write takes ``wt_free_index`` and pulses ``wt_alloc`` in the
-transfer cycle, because the write free list pops every cycle. A read takes
-``rt_free_index`` in the link stage and pulses ``rt_alloc`` one cycle after
-the transfer. If the write that the compare found retires during the compare
-or the link, the new request goes behind that write's own predecessor.
-Masking the freed tracker alone is not enough when a relaxed tail retires
-while an older write is still live. Writes are held while a barrier is in the
-link stage, so ``bar_alloc`` and ``wt_alloc`` never pulse together. A device
-write is held while an older device read has not had its ``rt_alloc``, so the
-maintenance unit sees device allocations in acceptance order. The front end
-refuses atomics in device regions, so an atomic's ready leaves the device
-hold out. This keeps the stamp compare of a read line off the read
-allocation that an atomic makes in the transfer cycle.
+The ordering table takes a line operation in the stages below. No ready waits for
+a table search, and every signal that reaches all rows of a table leaves a
+register of that table.
 
-The table registers ``wt_retire`` and unlinks the write in the next cycle,
-which keeps the write tracker's commit choice out of the unlink select over
-every row. In that cycle the retired row is still linked. Every output that
-depends on it (``wt_may_request``, ``wt_may_commit``, the chain successors,
-``rt_may_issue`` and ``rt_order_point``) is taken from the row registers with
-the pending unlink applied, so the outputs show a retire in the next cycle as
-before and the commit chain runs at one write per cycle. A write link or read
-link that finds the pending row steps to its predecessor. The decoded retire
-index (``unlink_onehot_reg``) selects the row for the unlink and marks the
-leaving row in its own entry.
+=====  ==========================  ===============================================
+Stage  Cycle (idle read)           Work
+=====  ==========================  ===============================================
+K      AR handshake (0)            Each splitter loads its line register. In the
+                                   same edge the ordering table loads its key
+                                   copies from the splitter's next-line outputs
+                                   (``m_wkey_*``, ``m_rkey_*``).
+T      line operation (1)          Transfer. Ready comes from registers. Every
+                                   write row compares the key copies and writes
+                                   its hit registers. A write takes
+                                   ``wt_free_index`` and pulses ``wt_alloc``.
+L      link (2)                    The hits are qualified by the registered take,
+                                   reduced, bypassed and stepped past the pending
+                                   unlink. A write is linked into its row. A read,
+                                   or an atomic taken in T, pulses ``rt_alloc``
+                                   with ``rt_alloc_may_issue`` and
+                                   ``rt_alloc_order_point``.
+A      read entry (3)              The table's read entry and the read tracker's
+                                   entry are written from per-group copies of the
+                                   allocation.
+=====  ==========================  ===============================================
+
+The read request register is loaded from ``rt_alloc`` in L, so an idle read
+still has ``m_fab_rreq_valid`` in cycle 4. The compare overlaps the splitter's
+line register rather than following it, because a key register behind the
+transfer would add a cycle to every read.
+
+Registers
+^^^^^^^^^
+
+==============================  =========  ==========================================
+Register                        Copies     Holds
+==============================  =========  ==========================================
+``wkey_*_reg``, ``rkey_*_reg``  one per    ID, tag, line (and the read's ID-based
+                                16 rows    ordering bit and stamp) of the line each
+                                           splitter offers in this cycle
+``wkey_class_reg``              one        barrier, atomic and device bits of the
+                                           offered write, for the ready
+``frontier_reg``                one per    the read frontier of the previous cycle
+                                16 rows
+``write_hit_reg`` and read      per row    raw compare of the key copies with the
+hit registers                              row, unqualified
+``bypass_*_reg``                one        key compares against the write in L and
+                                           between the two offered lines
+``link_write_*_reg``            one        the write taken in T, with its take bit
+``read_link_*_reg``             one        the read taken in T, with its take bit
+``unlink_index_reg``            one per    the write retired in the previous cycle,
+                                16 rows    also as ``unlink_onehot_reg``
+``read_alloc_*_reg``            one per    the read allocated in the previous cycle
+                                16 rows    (index, pointers, ID, tag, bits)
+``free_index_reg``              one per    read free-list head of the previous cycle
+                                16 rows
+eligibility registers           per row    ``wt_may_request``, ``wt_may_commit``,
+                                           chain, ``rt_may_issue``,
+                                           ``rt_order_point``
+==============================  =========  ==========================================
+
+The key copies follow the splitter's line register at every edge, so they
+always hold the fields of the offered line, whether it is taken or not. A row
+compares them in every cycle, and its hit register is qualified in L by the
+registered take. The compare cone is key copy, comparator and hit register.
+
+Transfer
+^^^^^^^^
+
+``s_rline_ready`` is ``rt_free_valid`` and the front end's read hold, and it is
+low while the read link stage keeps a read for another cycle (see Atomics
+below). ``s_wline_ready`` depends on the class bits of the key copy:
+
+* a normal write needs ``wt_free_valid``, no barrier in L and no device hold,
+* a barrier needs only that the barrier in L (if any) leaves in this cycle,
+* an atomic needs a free write and read tracker, no barrier, read or atomic in
+  L and no write hold from the front end.
+
+All of these are registers of the table, of the tracker free lists or of the
+front end's hold logic, from the previous cycle. A write takes
+``wt_free_index`` and pulses ``wt_alloc`` (with ``wt_alloc_id`` and
+``wt_alloc_tag``) in T, because the write free list pops every cycle and the
+front end routes the line's W beats by ``s_wline_index``.
+
+Link
+^^^^
+
+The write hits give, per list (ID, ID and tag, line), the tail that the new
+write goes behind. Two bypasses stand in for writes that are not yet rows:
+
+* the write in L during T is linked only at the end of T. It is the new
+  write's predecessor when their keys match, and the read's wait or line
+  pointer when their keys match and its stamp is lower than the read's,
+* a read taken in the same cycle as a write takes that write as its wait or
+  line pointer when the keys match and the write's stamp is lower.
+
+Both bypasses are qualified by the take of a write that pulses ``wt_alloc``.
+A barrier never becomes a row, so it is never a bypass candidate.
+
+If the answer is the write whose unlink is pending in L, the link steps to
+that write's predecessor. The new row is written at the end of L, and the row
+behind it gets its successor at the same edge. A read answers with the
+youngest write older than it on its wait list and on its line list, stepped
+the same way, and pulses ``rt_alloc`` if a read tracker is free. Without one it
+stays in L and steps its pointers past every unlink until it leaves.
+
+``rt_alloc_may_issue`` and ``rt_alloc_order_point`` go with the allocation.
+The read tracker loads its request register from them and keeps
+per-group copies of the allocation, from which its entry and the table's read
+entry are written in A. The read entry steps its pointers past the unlink that
+is pending in A.
+
+Retire and unlink
+^^^^^^^^^^^^^^^^^
+
+``wt_retire`` is registered with its index copied per 16 rows and decoded
+once. The rows unlink the write one cycle after the retire. The eligibility
+registers are loaded from the next state of each row, so a retire in cycle
+``c`` shows in ``wt_may_request``, ``wt_may_commit``, ``rt_may_issue`` and
+``rt_order_point`` in cycle ``c + 2``, one cycle later than a link. The commit
+chain does not wait for that. A write chains only to its successor on a
+list that the successor waits on, and only if the successor is not relaxed.
+When that list is also the write's own wait list and the write is not
+relaxed, the chain bit does not look at the write's predecessors, because the
+write commits only after every older write of that list has committed.
+Otherwise the write needs no predecessor on that list. So a chain of one
+stream commits one write per cycle.
+
+A retire of the write that a new line finds meets the line in one of these
+stages:
+
+* retired before T - 1: the row is already gone in the compare,
+* retired in T - 1: the row is unlinked at the end of T, and in L the hit row
+  answers with its own predecessor, which it keeps after the unlink,
+* retired in T: the unlink is pending in L and the link steps past it,
+* retired in L: the new row is written behind the retiring write and is
+  unlinked from it in the next cycle like any other successor, because the
+  link wins over the leaving successor in the row behind.
+
+Barriers, device order and atomics
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A barrier is taken even with no free write tracker and waits in L while a
+barrier entry is missing or the last ``wt_alloc`` has not yet shown on
+``wt_busy``. The second condition is a reset flag that ``wt_alloc`` sets and
+the first busy bit of that tracker clears, so a barrier never waits for a
+write that has already retired. Writes are held while a barrier is in L, also in the cycle it leaves,
+so ``bar_alloc`` and ``wt_alloc`` never pulse together. A barrier in L is not
+a bypass candidate.
+
+A device write is held while the read link stage holds a device read, so the
+maintenance unit sees device allocations in acceptance order. An older device
+read is never offered in the same cycle as a device write, because the front
+end hands over a device burst only after every older burst of the other
+channel has handed over its lines. The hold therefore needs no read handshake
+of the same cycle, and a bound assertion checks the pairing.
+
+An atomic is taken in T with ``wt_alloc_rt_index`` set to the read free-list
+head, and pulses ``rt_alloc`` from the write link registers in L with
+``rt_alloc_wt_index``, may issue and ordering point set. Its ready requires
+that nothing pops the read free list in T, so the head is the same in L. A
+read taken in the atomic's T waits one cycle in the read link stage and keeps
+stepping, and ``s_rline_ready`` is low in that cycle. The front end's holds
+keep atomics and read bursts from starving each other as before.
+
+Reset
+^^^^^
+
+Every valid, take, hit, pending and eligibility register is reset. The key
+copies and the link fields are not, because every use is qualified by a reset
+take. A reset in mid-traffic drops whatever is in K, T, L and A together with
+the trackers and the front end, and the first line after reset is compared
+against an empty table. The home forgets the bridge's ownership when it sees
+the link drop (interface specification, section Reset), so no line is left
+owned without a tracker.
 
 Every write and read entry is one module. An entry gets its own index on a
 port tied at the instance, and the table decodes the link, predecessor,
@@ -164,18 +314,14 @@ Stamps count AR bursts only. An AR carries its own number, and an AW carries
 the number of the last AR accepted before it, so a write is older than a read
 exactly when its stamp is lower. The front end reports the read frontier, the
 stamp of the oldest AR that has not handed over all of its lines (or of the
-next AR when none is pending). The frontier moves by at most one per cycle.
-Every write stamp in the ordering table carries an age bit that is set once
-the frontier has passed the stamp, and from then on the write is older than
-every read still to come. AW stamps waiting in the front end are raised to one
-below the frontier instead. So every stamp that is compared lies within a few
-ARs of the frontier, and the modulo compare is exact however many bursts pass
-while a write waits, including bursts that complete locally.
-
-Each splitter sends ``m_line_stamp`` from a copy of its stamp register. The
-ordering table compares the stamp in every entry, and the copy keeps that load
-off the register that feeds the read frontier and the raise of waiting AW
-stamps.
+next AR when none is pending). The frontier moves by at most one per cycle,
+and the table uses it one cycle late, which only sets age bits one cycle
+later. Every write stamp in the ordering table carries an age bit that is set
+once the frontier has passed the stamp, and from then on the write is older
+than every read still to come. AW stamps waiting in the front end are raised
+to one below the frontier instead. So every stamp that is compared lies
+within a few ARs of the frontier, and the modulo compare is exact however
+many bursts pass while a write waits, including bursts that complete locally.
 
 Commit
 ~~~~~~
@@ -188,8 +334,9 @@ The commit unit picks one write per cycle in this order:
 * the registered pick of the full picker.
 
 The chain continues to the next non-relaxed write on the ID list (without
-ID-based ordering) or on the ID-and-tag list (with it) when the committing
-write has no predecessor there. The ID list is preferred if both qualify. The
+ID-based ordering) or on the ID-and-tag list (with it). The committing write
+needs no predecessor there, unless that list is its own wait list and it is
+not relaxed (see Allocation). The ID list is preferred if both qualify. The
 chain ignores barrier blocking, because a granted write is never blocked.
 ``wt_retire`` pulses in the commit cycle itself and ``wt_bdone`` one cycle
 later. A device COMPLETION waits in a register and blocks commits for one
@@ -277,7 +424,8 @@ Device order, barriers and errors
 
 The device queue has ``WRITE_TRACKERS + READ_TRACKERS`` entries. Device
 allocations are registered before they enter it, which keeps the ordering
-table's allocation decision off the queue's write enables. A device write and
+table's allocation decision off the queue's write enables. Each group of 16
+queue slots is written from its own copy of those registers. A device write and
 read allocated in one cycle are queued write first. The head is registered,
 and the next device access gets its turn in the cycle after the previous one
 completes. An access allocated into an idle queue gets its turn two cycles
@@ -352,9 +500,10 @@ its path is shared with writes and reads:
   ``line_done`` carries the operand mask (S bytes, or 2S for
   compare-and-swap).
 * The ordering table links it as a write and takes the read free list head
-  in the same transfer cycle (``rt_alloc`` with the atomic's fields,
-  ``wt_alloc_rt_index`` and ``rt_alloc_wt_index`` for the pair). It is
-  ready only while no read is in the link stage.
+  in its link stage (``rt_alloc`` with the atomic's fields from the link
+  registers, ``wt_alloc_rt_index`` in the transfer cycle and
+  ``rt_alloc_wt_index`` for the pair). It is ready only while no read or
+  atomic is in a link stage, and a read taken with it waits one cycle.
 * The write tracker holds it in ``STATE_ATOMIC_WAIT`` until it may request
   and may commit, picks one such atomic per cycle into the device issue slot,
   and sends it through the normal write-back queue as an ATOMIC message on
@@ -469,7 +618,8 @@ watch are these:
 
 * the snoop CAM over 128 write and 256 read tracker lines, compared in stage
   one and qualified in stage two,
-* the allocation compare over the live trackers with the link-stage bypass,
+* the allocation compare of the key copies over the live trackers into the
+  hit registers, and the reduce, bypass and link in the next stage,
 * commit selection (held queue, device turn, chain successor, registered
   pick) into ``wt_commit`` and the snoop engine's same-cycle hold check,
 * the write-back merge after a macro read,
@@ -860,13 +1010,12 @@ counts of the write tracker add 128 report bits per type in one cycle, and
 the read tracker's worst path runs from the AW splitter's record through an
 atomic's allocation into the mask RAM's held data.
 
-These tables were measured before the trackers carried the fields of their
-error reports and before the write tracker registered the fabric answers and
+These tables were measured on the RTL before the registered allocation
+pipeline (see Allocation), before the trackers carried the fields of their
+error reports, and before the write tracker registered the fabric answers and
 its error flags ahead of the counts (see Device order, barriers and errors).
 The error unit then selected the line, ID and tag of every tracker itself,
-which gave it 55,854 cells for 461 flops at the full build. Neither build has
-been synthesized again since, so the rows of the error unit, the trackers and
-the ordering table are those of the earlier RTL.
+which gave it 55,854 cells for 461 flops at the full build.
 
 Two units stay short of the aim at the mid build, though both now have
 positive slack:
@@ -1355,10 +1504,15 @@ operation with the barrier opcode. Local errors (unmapped, refused) produce no
 line operation, only a burst record with zero lines on ``bburst`` or
 ``rburst``.
 
+Each splitter also drives ``wkey_*`` or ``rkey_*``, the ID, tag, line, stamp
+and class of the line its line register holds after the next edge, with
+``*key_load`` high when the register takes a new line. The ordering table
+keeps its key copies from these. Both readies come from registers.
 ``wline_ready`` is high only while a write tracker is free (or the operation
-is a barrier), and ``wline_index`` gives the allocated write tracker in the
-transfer cycle. The front end then routes the line's W beats to that row.
-``rline_ready`` equals ``rt_free_valid``.
+is a barrier) and no hold applies, and ``wline_index`` gives the allocated
+write tracker in the transfer cycle. The front end then routes the line's W
+beats to that row. ``rline_ready`` is ``rt_free_valid`` unless the read hold
+or an atomic in the link stage holds it.
 
 Acceptance stamps count accepted AR bursts, and an AW takes the stamp of the
 last AR before it, so an AW and an AR accepted in the same cycle take the AW
@@ -1380,7 +1534,10 @@ Allocation
 
 The write and read trackers expose the head of their free lists
 (``*_free_valid``, ``*_free_index``). The ordering table takes a tracker by
-pulsing ``*_alloc_valid`` with the same index and the tracker's fields. A
+pulsing ``*_alloc_valid`` with the same index and the tracker's fields, among
+them the ID and tag (``*_alloc_id``, ``*_alloc_tag``). ``rt_alloc`` also
+carries ``rt_alloc_may_issue`` and ``rt_alloc_order_point``, the read's
+ordering bits in its allocation cycle. A
 tracker freed in cycle ``t`` may be offered again no earlier than cycle
 ``t + 2``, so a compare in flight never sees it reused. The allocation pulses
 also go to the reorder unit (read trackers, for the line order of each burst)
@@ -1390,9 +1547,7 @@ barrier's burst index to the maintenance unit.
 Ordering state
 ~~~~~~~~~~~~~~
 
-The ordering table drives one bit per tracker. The bits come from registers
-through a short correction for the write that retired in the previous cycle,
-whose unlink is still pending.
+The ordering table drives one bit per tracker.
 
 * ``wt_may_request``: no older live write to the same line and no unfinished
   barrier ahead. A write asks for ownership only with this bit set.
@@ -1406,11 +1561,11 @@ whose unlink is still pending.
 * ``rt_order_point``: every older write that the read must not pass has
   committed, or the read is relaxed.
 
-``rt_may_issue`` and ``rt_order_point`` are correct in the ``rt_alloc`` cycle,
-and a write retired in that cycle shows one cycle later. The read trackers
-take ``rt_may_issue_stored``, the same bit without the allocation cycle, so
-that the allocation path stays out of the request pick. A tracker requests
-from its second cycle on, when the two are equal. ``wt_retire`` is the one
+Every bit is a register of the linked state. A write shows from the cycle
+after its link, and a retire in cycle ``c`` shows from ``c + 2``.
+``rt_may_issue`` and ``rt_order_point`` of a read show from the second cycle
+after its ``rt_alloc``, and the read tracker uses ``rt_alloc_may_issue`` and
+``rt_alloc_order_point`` until then. ``wt_retire`` is the one
 retire port. A commit or a device completion unlinks exactly one write per
 cycle. ``wt_alloc_id`` and ``wt_alloc_tag`` (with ``wt_alloc_valid``) and
 ``rt_alloc_id`` and ``rt_alloc_tag`` (with ``rt_alloc_valid``) give the ID and
@@ -1464,10 +1619,10 @@ Read tracker and reorder unit
 
 The read tracker sends snapshot reads on ``rreq`` and takes answers on
 ``rrsp``, ``rregrant`` and ``rdat``. An allocation that may issue goes
-straight to the request register. Each entry makes that bypass decision
-again from its own ``rt_may_issue`` and ``rt_order_point`` bits, and matches
-the allocation against the free-list head register rather than
-``rt_alloc_index``, so no late decision is broadcast to every entry. The
+straight from ``rt_alloc`` to the request register. The entries are written
+one cycle later from a copy of the allocation per group of 16, together with
+that bypass decision and the own-commit and ATOMIC compares of that cycle, so
+no allocation field is broadcast from one register to every entry. The
 own-commit compare runs one cycle after ``wt_commit``. ``rt_ready`` is set when a line's final data is in the read
 data RAM, its ordering point has passed and no replay is pending.
 ``rt_resp_flat`` and ``rt_poison`` qualify it. The reorder unit reads one AXI
