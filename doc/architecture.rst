@@ -1466,7 +1466,7 @@ Results
      - ``make pnr-axi_front``
    * - reorder unit
      - mid, 40%, padding
-     - a54ff43
+     - a54ff43, earlier RTL
      - 21,450
      - running, log in /work/wt/layout/build/pnr/resp_rob/flow.log
      -
@@ -1514,7 +1514,7 @@ Results
      - ``make pnr-order_table``
    * - reorder unit, trial
      - small, 40%, no padding
-     - 5839703
+     - 5839703, earlier RTL
      - 8,477
      - 8,720
      - 1,180.5
@@ -1526,7 +1526,7 @@ Results
      - ``make pnr-resp_rob`` (at 5839703, small row)
    * - reorder unit, trial
      - small, 40%, padding
-     - fd38dc0
+     - fd38dc0, earlier RTL
      - 8,477
      - 8,733
      - 1,181.2
@@ -1570,7 +1570,8 @@ hold path over both corners. Where it fell at WC it is marked (WC), and the
 BC hold slack is then no smaller. RTL is the commit the run was made on.
 "Earlier, 50 ps budget" marks a run made before this release's last RTL
 changes and with the old 50 ps minimum input delay, whose commit was not
-recorded. The address map run of the previous release's flow (4,906 cells,
+recorded. "Earlier RTL" marks a run of a unit whose RTL changed after it, as
+the reorder unit's R start pick did in commit 653ea82. The address map run of the previous release's flow (4,906 cells,
 +193.7 ps, 40 minutes with 3 threads) is replaced by the run above on the
 same RTL, which took 16 minutes with the padding. The maintenance run peaked at
 2.7 GB and the APB registers at 2.4 GB.

@@ -223,12 +223,12 @@ end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
 | error unit | mid, 10% | earlier, 50 ps budget, 3,563 pins | stopped in its first detailed routing pass (3,052 violations) after about 80 min |  |  |  |  |  |  | `make pnr-error_unit` |
 | fabric port | mid, 20% | 5839703 | running, log in /work/runs/pnr/build/pnr/fabric_port/flow.log |  |  |  |  |  |  | `make pnr-fabric_port` |
 | front end | mid, 40% | earlier, 50 ps budget | fails at the clock tree, hold repair at its buffer limit at -66.7 ps |  |  |  |  |  |  | `make pnr-axi_front` |
-| reorder unit | mid, 40%, padding | a54ff43 | running, log in /work/wt/layout/build/pnr/resp_rob/flow.log |  |  |  |  |  |  | `make pnr-resp_rob` |
+| reorder unit | mid, 40%, padding | a54ff43, earlier RTL | running, log in /work/wt/layout/build/pnr/resp_rob/flow.log |  |  |  |  |  |  | `make pnr-resp_rob` |
 | read tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-read_tracker` |
 | write tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-write_tracker` |
 | ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
-| reorder unit, trial | small, 40%, no padding | 5839703 | 8,720 | 1,180.5 um2 | 0 | +760.0 ps | +33.6 ps (WC) | 0 | 109 min | `make pnr-resp_rob` (at 5839703, small row) |
-| reorder unit, trial | small, 40%, padding | fd38dc0 | 8,733 | 1,181.2 um2 | 0 | +759.8 ps | +32.7 ps (WC) | 0 | 40 min | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2` |
+| reorder unit, trial | small, 40%, no padding | 5839703, earlier RTL | 8,720 | 1,180.5 um2 | 0 | +760.0 ps | +33.6 ps (WC) | 0 | 109 min | `make pnr-resp_rob` (at 5839703, small row) |
+| reorder unit, trial | small, 40%, padding | fd38dc0, earlier RTL | 8,733 | 1,181.2 um2 | 0 | +759.8 ps | +32.7 ps (WC) | 0 | 40 min | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2` |
 | write tracker, trial | small, 40%, no padding | fd38dc0, earlier RTL | fails at the clock tree, hold repair at its buffer limit at -205.8 ps |  |  |  |  |  |  | `make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40` |
 | ordering table, trial | small, 40% | earlier, 50 ps budget | stopped in detailed routing, 5,191 violations after the first pass |  |  |  |  |  |  | `make pnr-order_table` (small row of an earlier Makefile) |
 
@@ -237,7 +237,8 @@ where it fell at WC, so the BC hold slack is no smaller. Run times are the
 sums of the flow's step times with two threads on a machine shared with other
 jobs. RTL is the commit a run was made on. A run marked earlier was made
 before this release's last RTL changes and with the old 50 ps minimum input
-delay, and its commit was not recorded. The trials at the small build answer
+delay, and its commit was not recorded. The reorder unit's R start pick
+changed after its runs (commit 653ea82), so they are runs of earlier RTL. The trials at the small build answer
 questions about the flow and are not the sizes of `make pnr`, as the Layout
 section of the Microarchitecture document explains.
 
