@@ -630,7 +630,8 @@ watch are these:
 ``make synth`` runs the synthesis step of the stock OpenROAD flow for ASAP7
 on the mid and full builds (``syn/config.mk``) and times the netlist with
 OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every data port has a
-600 ps maximum and a 50 ps minimum external delay. The reset input is not
+600 ps maximum external delay. The minimum delays (150 ps in, 50 ps out) only
+matter for hold, which is checked in layout. The reset input is not
 timed before placement, because its net is not buffered until then. No wires
 or clock skew are modelled at this step, so the slacks below are optimistic.
 The report of a build is ``build/synth/<build>/report.txt``.
@@ -662,7 +663,8 @@ for paths between units, and the flat run is the better guide to the logic
 depth of such a path.
 
 ``syn/config.mk`` selects the ABC speed script for the small and mid builds
-and the area script for the full build. On the mid build the speed script
+and for a unit synthesized alone at any build, and the area script for the
+whole full build. On the mid build the speed script
 gave -218.4 ps of worst slack against -347.3 ps with the area script and 6%
 less area, for 1.5 times the CPU time in Yosys. At the full build the ABC
 step took 39 minutes with the area script. With the speed script it was still
@@ -1098,6 +1100,136 @@ of the table alone was stopped after about 50 minutes in the ABC mapping of
 the table's own level, which holds the 256 flattened read entries, so the
 full build has no unit figures of the current RTL.
 
+The reorder unit, fabric port, snoop engine, address map and APB registers
+were synthesized alone at the full build with the ABC speed script and every
+port budgeted 600 ps in and out (``make synth-unit-full-<unit>``). Each run
+was made on the commit named in the table, two at a time on the shared
+machine (load average about 20 on 8 cores). Flops are summed over the unit's
+kept modules. Most of the reorder unit's time went into the ABC mapping of
+the R list (``iocb_resp_rob_rlist``).
+
+.. list-table:: Units alone at the full build, speed script, ASAP7 slow corner, 2.222 ns
+   :header-rows: 1
+   :widths: 14 9 7 7 35 9 8 11
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst path (start to end)
+     - Slack (ps)
+     - Wall time
+     - Commit
+   * - ``fabric_port``
+     - 37,791
+     - 6,469
+     - 0
+     - ``s_fab_rsp_txn[0]`` to ``u_dispatch/err_count_reg[2]``
+     - +589.4
+     - 5 min
+     - 574f30a
+   * - ``snoop_engine``
+     - 26,966
+     - 766
+     - 0
+     - ``wt_busy[57]`` to ``snp_hold_valid``
+     - +339.2
+     - 13 min
+     - 574f30a
+   * - ``addr_map``
+     - 4,111
+     - 0
+     - 0
+     - ``aw_addr[31]`` to ``aw_type[1]``
+     - +402.0
+     - 4 min
+     - 574f30a
+   * - ``apb_regs``
+     - 4,804
+     - 727
+     - 0
+     - ``s_apb_paddr[9]`` to ``int_clear[0]``
+     - +635.0
+     - 4 min
+     - 574f30a
+   * - ``resp_rob``, RTL before the start pick change
+     - 201,806
+     - 29,200
+     - 2 x 128x64
+     - ``u_rlist/picked_tracker_reg[0]`` to ``u_rlist/above_last_reg[41]``
+     - +227.8
+     - 99 min
+     - 574f30a
+   * - ``resp_rob``
+     - 203,093
+     - 29,200
+     - 2 x 128x64
+     - ``u_rlist/picked_tracker_reg[6]`` to ``u_rlist/picked_tracker_reg[0]``
+     - +394.7
+     - 92 min
+     - c277512
+   * - ``error_unit``
+     - 3,299
+     - 461
+     - 0
+     - ``fp_err_valid`` to ``increment_reg[62]``
+     - +1,048.5
+     - 4 min
+     - e133c3d
+   * - ``maint_atomic``, RTL before the allocation pipeline change
+     - 25,913
+     - 4,605
+     - 0
+     - ``bar_alloc_valid`` to ``barrier_clear_reg[2]``
+     - +1,135.2
+     - 3 min
+     - e133c3d
+   * - ``write_tracker``, with its own report fields
+     - 140,270
+     - 21,745
+     - 17 x 128x64
+     - ``wt_may_commit[91]`` to ``u_commit/pick_index_reg[4]``
+     - +104.8
+     - 8 min
+     - e133c3d
+
+The fabric port's worst path counts the protocol errors of an inbound
+response, and its worst path into a flop of another kept module is +795.7 ps
+(``s_fab_rsp_txn[0]`` to a read wait flop of ``u_pending``). The snoop
+engine's worst path is the hold decision, which is combinational from the
+current ``wt_*`` vectors (see Snoop engine). It runs from ``wt_busy`` through
+the encoder of the hit tracker and its compare with ``wt_commit_index`` to
+``snp_hold_valid``. Its worst path into a flop is +682.9 ps. The address map has
+no flops, and its path is the page compare and region pick from the start
+address to the region type. The APB registers' worst path into a flop is
++1,125.6 ps. The error unit was run after its error reports took their own
+fields, which removed its per-tracker ID and tag inputs. Its worst path runs
+from the fabric port's error pulse into the increment of an error count. The
+maintenance unit was run before the restructured allocation pipeline reached
+it, and its worst path runs from a barrier allocation into a barrier's flag
+that its set of incomplete writes is empty.
+
+The write tracker falls short of the aim alone. Its worst path takes
+``wt_may_commit`` at the 600 ps port budget through the qualification of
+each tracker's commit request, a buffer chain that fans the result out to
+the 128 rows of the commit picker, the picker and the pick encoder into
+``u_commit/pick_index_reg``. The same input reaches ``wt_retire_valid`` at
++260.9 ps and the atomic pick at +339.7 ps. Every other kept module of the
+unit has at least +450.8 ps.
+
+The reorder unit fell short of the aim in the R start pick. Its worst path
+ran from the picked tracker register (``picked_tracker_reg``), through the
+compare of a waiting first line against it, the two pickers over 256
+trackers, the grant encoder and a 256-bit shift, into the round-robin mask
+(``above_last_reg``). The trackers above the granted one are exactly those
+with a request below them, so the mask is now a prefix OR of the request
+vectors, which runs beside the pickers. The 20 worst endpoints of the earlier
+netlist were all mask bits. Leaving the mask out, its worst path was +358.7
+ps, from ``picked_tracker_reg[0]`` through the pick and the grant encoder back
+into ``picked_tracker_reg[6]`` (read with OpenSTA from the same netlist).
+With the change the reorder unit meets the aim at +394.7 ps, and its worst
+path is now the pick and grant encoder into ``picked_tracker_reg``.
+
 Line data is kept in macros wherever a RAM holds it. The write-back queues
 (3 entries each), the R output FIFO (3 entries) and the W and R skid buffers
 (2 entries) stay in flops. They are at most 3 deep against the 64 rows of the
@@ -1115,59 +1247,130 @@ the R list are registers of each entry's own logic and stay in flops.
 Layout
 ------
 
-The mid build alone has over 250,000 cells, so we lay the block out unit by
+The mid build alone has over 170,000 cells, so we lay the block out unit by
 unit. ``make pnr-<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit
 with the synthesis config and SDC, ``DESIGN_NAME`` set to the unit's module
-and the unit's parameters taken from its row in the Makefile. Every input and
-output of the unit gets the same 600 ps maximum and 50 ps minimum budget
-against the 2.222 ns clock. This treats each unit edge like a chip port, which
-is stricter than most paths between units and looser than a few. The address
-map has no clock port and is timed from a virtual clock of the same period.
-Reset is timed in layout. The corners are WC (slow) and BC (fast). A
-register-file macro is placed inside the unit that owns its RAM, with a halo
-of 2 um.
+and the unit's parameters taken from its row in the Makefile. Every data input
+of a unit has a 600 ps maximum and a 150 ps minimum delay, and every output a
+600 ps maximum and a 50 ps minimum delay, against the 2.222 ns clock. This
+treats each unit edge like a chip port, which is stricter than most paths
+between units and looser than a few. The address map has no clock port and is
+timed from a virtual clock of the same period. Reset is timed in layout with
+600 ps and 50 ps. The corners are WC (slow) and BC (fast). A register-file
+macro is placed inside the unit that owns its RAM, with a halo of 2 um.
+
+The minimum input delay is the larger one because of the clock tree. After
+clock tree synthesis a port's minimum input delay is still taken from the
+ideal clock edge, while the capturing flops see their tree's insertion delay.
+A unit input comes from a flop of another unit, and the 150 ps are meant to
+cover that launching unit's tree as well as its clock-to-output time. With 50 ps, hold repair at the clock tree step ran out of buffers on the
+front end and the fabric port (table below).
 
 ``syn/pnr_report.sh`` reads the flow's reports and metrics and writes
 ``build/pnr/<unit>/report.txt``. A run passes when the route step's own check
 finds every net routed, the detailed router reports no DRC violation, and
 neither the worst setup path nor the worst hold path over both corners has
-negative slack. A missing report or figure fails the run.
+negative slack. A missing report, section or figure fails the run, and so does
+a finish report older than the log of an earlier step, which is left from a
+previous run.
 
-We chose each unit's size from the synthesis of the mid build and from run
-times on our shared build machine. The seven units under 17,000 cells are laid
-out at the mid build with its full tracker counts. The reorder buffer, read
-tracker, ordering table and write tracker have 28,000 to 50,000 cells at the
-mid build and are laid out at the small build (64-bit data, 8 write and 8 read
-trackers). The top has almost no cells of its own, so its run (``pnr-top``)
-lays out the whole small build, 114,501 cells in ``make synth-small``. No
-legal size brings the top under the 60,000 cells we allow a run. With 4 write
-and 4 read trackers, the smallest the specification allows, it had 126,845
-cells under the earlier RAM rule, because the ownership buffer and grant RAMs
-of the write tracker fall below 4,096 bits and move from macros into flops. We have not tried the flow's
-hierarchical route, in which the units are laid out first and the top places
-their abstracts as macros.
+Unit sizes
+~~~~~~~~~~
 
-Detailed routing takes most of a run, and each core is sized for 40%
-utilization with cells placed at 0.55 density. We ran the APB registers (4,569
-cells, 1,033 pins) with 2 threads while the machine carried a load of 25 to
-35, and read the time of each flow step. Synthesis through global routing took
-9.4 minutes. Pin placement took 17 s, global routing found no overflow (M2 38%
-used) and timing repair took seconds. Pin access, which the flow runs before
-global routing and again in detailed routing, took 4 minutes of CPU each time.
-The first detailed routing pass took 12.3 minutes of CPU (21.4 minutes
-elapsed) and left 1,381 violations, half of them M2 end-of-line keep-outs, and
-its first repair pass had done 20% of the die after 6 minutes, when we stopped
-the run. A second run at 25% utilization and 0.45 density used less of M2 in
-global routing (28%) but left 1,369 violations after 13.7 minutes of CPU for
-the first pass and was stopped there too, so the floorplan was kept. This
-points at the cells' pin access on M2 rather than at crowding. The elapsed
-times are well above the CPU times because of the shared load.
+Every unit is laid out at the mid build with its full tracker counts. It is
+the largest build at which each unit stays under the 60,000 cells we allow a
+run (about 18 GB on ASAP7). The ordering table, the largest unit, has 39,637
+cells at the mid build and 462,583 at the full build, and the read tracker,
+reorder unit and write tracker each have over 150,000 cells at the full
+build. Some smaller units of the full build would fit a run, but the full
+build misses the clock by 4.9 ns before placement, and none of its units has
+been laid out.
+
+The reorder unit and the write tracker were also run at the small build (64-bit
+data, 8 write and 8 read trackers), to find out whether the 150 ps budget
+clears hold repair on a unit of many flops and how long detailed routing takes
+on a unit of about 30,000 cells. These runs are trials of the flow and not the
+sizes of ``make pnr``.
+
+The top has no layout of its own. Its only logic is the assignment of
+``atomic_sent_valid`` from the write-back handshake and opcode, an OR4 and an
+AND3 in the small-build netlist, and the rest of ``iocb_top`` is wiring
+between the units. The synthesis report counts 16 cells under the top of the
+small build, because the reorder unit's own registers (7 flops and their reset
+gates) fall below the keep size and are flattened into the top. They are laid
+out with the reorder unit. The assignment and the wiring would be placed by an
+assembly that takes the laid-out units as blocks, the flow's hierarchical
+route, which we have not run. Until then the paths between units are covered
+only by the unit budgets of the SDC.
+
+Hold at the clock tree step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 150 ps budget is enough for the fabric port and the reorder unit. The
+reorder unit at the small build had 24 hold endpoints after the tree was
+built, worst -42.2 ps, and the repair fixed them with 3 buffers. The fabric
+port had 1,512, worst -96.8 ps, and the repair fixed them with 1,928 buffers
+(6.9% of its area), where it had stopped at its buffer limit with the 50 ps
+budget.
+
+It is not enough for the write tracker. At the small build its tree drives
+5,095 flops and 17 register-file macros through up to six buffer levels, and
+the flops and macros see 244 to 493 ps of insertion delay at WC. After the
+tree was built, 2,643 endpoints violated hold, every one of them fed from an
+input port, worst -314.9 ps on a flop fed from ``rst_n`` (still budgeted 50
+ps) and -298.7 ps on a macro's write data. The repair inserted 6,700 buffers
+and stopped at its buffer limit at -205.8 ps. The budget assumes that a unit's
+inputs are launched behind a tree like its own, and the write tracker's
+insertion delay is about three times the budget. The run with the 50 ps
+budget had failed the same way (2,638 endpoints). Either the minimum input
+delay must follow the insertion delay of the capturing unit's own tree, for
+example from the unit's row in the Makefile, or the units must be assembled
+under one balanced tree, which the unit runs do not model. We have not
+changed the SDC for this.
+
+Run time
+~~~~~~~~
+
+Detailed routing takes most of a run, and pin access and the first routing
+pass take most of that. The reorder unit at the small build (8,124 cells)
+spent 12.5 minutes in global routing, most of it in pin access, and 28
+minutes in the first detailed routing pass, with 2 threads at about 60% of a
+core each on the shared machine. That pass left 1,482 violations, 1,153 of
+them on M2 (657 end-of-line keep-outs), and 45% of the wire was on M2. The
+APB registers (4,569 cells) had left 1,381 violations after their first pass,
+and a run at 25% utilization and 0.45 density left 1,369, so spreading the
+cells does not help. This points at the cells' pin access on M2 rather than at
+crowding.
+
+Padding cells by two sites in global placement and one in detailed placement
+keeps neighbouring cells from abutting, which is what makes pin access slow.
+On the reorder unit at the small build it cut pin access from 15 CPU minutes
+to 1, over global and detailed routing, and global and detailed routing
+together from 59 to 43 CPU minutes. The router still needed four passes
+(1,420, 108, 57 and 0 violations against 1,482, 123, 53 and 0), so the M2
+violations themselves are not fewer. The run took 40 minutes against 109,
+most of the difference being a less loaded machine, and passed with the same
+figures (table below).
+
+On the write tracker, with its 17 macros and 3,022 pins, detailed placement
+could not place 7 port buffers and one other buffer with the padding. With the
+padding in global placement only, one clock buffer could not be placed at the
+clock tree step. Without padding both steps passed. ``syn/config.mk``
+therefore pads every unit except the write tracker and the read tracker,
+which hold the macros of the small build. The reorder unit has one macro at
+the mid build, and no padded unit with a macro has been laid out. Whether a
+unit of 20,000 to 40,000 cells routes in reasonable time is still open,
+because the write tracker trial stopped at the clock tree.
+
+Results
+~~~~~~~
 
 .. list-table:: Layout of each unit, ASAP7, 2.222 ns clock
    :header-rows: 1
 
    * - Unit
-     - Build
+     - Build and size
+     - RTL
      - Cells (synthesis)
      - Cells (layout)
      - Area (um\ :sup:`2`)
@@ -1177,8 +1380,9 @@ times are well above the CPU times because of the shared load.
      - DRC
      - Run time
      - Target
-   * - ``maint_atomic``
-     - mid
+   * - maintenance and atomics
+     - mid, 40%
+     - earlier, 50 ps budget
      - 2,850
      - 3,095
      - 415.8
@@ -1188,8 +1392,9 @@ times are well above the CPU times because of the shared load.
      - 0
      - 26 min
      - ``make pnr-maint_atomic``
-   * - ``apb_regs``
-     - mid
+   * - APB registers
+     - mid, 40%
+     - earlier, 50 ps budget
      - 4,794
      - 5,917
      - 722.1
@@ -1199,19 +1404,21 @@ times are well above the CPU times because of the shared load.
      - 0
      - 60 min
      - ``make pnr-apb_regs``
-   * - ``addr_map``
-     - mid
+   * - address map
+     - mid, 40%, padding
+     - 45de86b
      - 4,111
-     - 4,906
-     - 500.1
+     - 4,922
+     - 503.8
      - 0
-     - +193.7
-     - +144.4
+     - +171.4
+     - +247.0
      - 0
-     - 40 min, earlier flow
+     - 16 min
      - ``make pnr-addr_map``
-   * - ``snoop_engine``
-     - mid
+   * - snoop engine
+     - mid, 20%
+     - earlier, 50 ps budget
      - 5,028
      - 7,601
      - 894.9
@@ -1221,10 +1428,11 @@ times are well above the CPU times because of the shared load.
      - 0
      - 62 min
      - ``make pnr-snoop_engine``
-   * - ``error_unit``
-     - mid
+   * - error unit
+     - mid, 10%
+     - earlier, 50 ps budget, 3,563 pins
      - 9,626
-     - stopped in detailed routing
+     - stopped in its first detailed routing pass (3,052 violations) after about 80 min
      -
      -
      -
@@ -1232,32 +1440,35 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-error_unit``
-   * - ``fabric_port``
-     - mid
+   * - fabric port
+     - mid, 20%
+     - 5839703
      - 12,198
-     - fails at the clock tree
+     - running, log in /work/runs/pnr/build/pnr/fabric_port/flow.log
      -
      -
      -
-     - -127.9 after hold repair
+     -
      -
      -
      - ``make pnr-fabric_port``
-   * - ``axi_front``
-     - mid
+   * - front end
+     - mid, 40%
+     - earlier, 50 ps budget
      - 14,119
-     - fails at the clock tree
+     - fails at the clock tree, hold repair at its buffer limit at -66.7 ps
      -
      -
      -
-     - -66.7 after hold repair
+     -
      -
      -
      - ``make pnr-axi_front``
-   * - ``resp_rob``
-     - small
-     - not read
-     - not run
+   * - reorder unit
+     - mid, 40%, padding
+     - a54ff43, earlier RTL
+     - 21,450
+     - running, log in /work/wt/layout/build/pnr/resp_rob/flow.log
      -
      -
      -
@@ -1265,9 +1476,10 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-resp_rob``
-   * - ``read_tracker``
-     - small
-     - not read
+   * - read tracker
+     - mid, 40%
+     - -
+     - 22,687
      - not run
      -
      -
@@ -1276,20 +1488,10 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-read_tracker``
-   * - ``order_table``
-     - small
-     - not read
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-order_table``
-   * - ``write_tracker``
-     - small
-     - not read
+   * - write tracker
+     - mid, 40%
+     - -
+     - 35,311
      - not run
      -
      -
@@ -1298,9 +1500,10 @@ times are well above the CPU times because of the shared load.
      -
      -
      - ``make pnr-write_tracker``
-   * - ``top``
-     - small
-     - 114,501
+   * - ordering table
+     - mid, 40%
+     - -
+     - 39,637
      - not run
      -
      -
@@ -1308,41 +1511,86 @@ times are well above the CPU times because of the shared load.
      -
      -
      -
-     - ``make pnr-top``
+     - ``make pnr-order_table``
+   * - reorder unit, trial
+     - small, 40%, no padding
+     - 5839703, earlier RTL
+     - 8,477
+     - 8,720
+     - 1,180.5
+     - 0
+     - +760.0
+     - +33.6 (WC)
+     - 0
+     - 109 min
+     - ``make pnr-resp_rob`` (at 5839703, small row)
+   * - reorder unit, trial
+     - small, 40%, padding
+     - fd38dc0, earlier RTL
+     - 8,477
+     - 8,733
+     - 1,181.2
+     - 0
+     - +759.8
+     - +32.7 (WC)
+     - 0
+     - 40 min
+     - ``make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2``
+   * - write tracker, trial
+     - small, 40%, no padding
+     - fd38dc0, earlier RTL
+     - 28,792
+     - fails at the clock tree, hold repair at its buffer limit at -205.8 ps
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40``
+   * - ordering table, trial
+     - small, 40%
+     - earlier, 50 ps budget
+     - not read
+     - stopped in detailed routing, 5,191 violations after the first pass
+     -
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr-order_table`` (small row of an earlier Makefile)
 
 Cells (synthesis) are the unit's cells in the hierarchical synthesis of its
-build (``make synth-mid``, ``make synth-small``). The small-build figures of
-the four large units were not read. Cells (layout) and area are the flow's
-final standard-cell count and area, with the buffers it inserted. Run time is
-the sum of the flow's step times on a shared machine, with 3 threads for the
-address map and 2 for the other units. The address map was laid out with the
-slang front end of the previous release on the same address map RTL. The
-maintenance run peaked at 2.7 GB and the APB registers at 2.4 GB. A slack
-marked (WC) in the hold column is the worst hold path over both corners and
-fell at WC, so the BC hold slack is no smaller.
-
-The front end and the fabric port stop at the clock tree step. Once the tree
-is built, 1,278 and 1,695 of their flops fed from input ports violate hold
-by up to 66.7 and 127.9 ps. A port's minimum input delay of 50 ps is taken
-from the ideal clock edge, while the flops see the tree's insertion delay,
-and the resizer stops at its buffer limit (2,951 and 3,142 hold buffers)
-before it has repaired them. The fix is to budget the minimum input delay
-for the launching unit's own clock tree, or to register these inputs. Both
-runs are first attempts.
+build (``make synth-mid``, ``make synth-small``). Cells (layout) and area are
+the flow's final standard-cell count and area, with the buffers it inserted.
+Run time is the sum of the flow's step times with 2 threads on a shared
+machine. The hold figure is the worst
+hold path over both corners. Where it fell at WC it is marked (WC), and the
+BC hold slack is then no smaller. RTL is the commit the run was made on.
+"Earlier, 50 ps budget" marks a run made before this release's last RTL
+changes and with the old 50 ps minimum input delay, whose commit was not
+recorded. "Earlier RTL" marks a run of a unit whose RTL changed after it, as
+the reorder unit's R start pick did in commit 653ea82. The address map run of the previous release's flow (4,906 cells,
++193.7 ps, 40 minutes with 3 threads) is replaced by the run above on the
+same RTL, which took 16 minutes with the padding. The maintenance run peaked at
+2.7 GB and the APB registers at 2.4 GB.
 
 The pins of a unit must fit along its die edge, about ten per micron, so the
 snoop engine (2,224 pins) and fabric port (3,537) are laid out at 20%
-utilization and the error unit (3,563) at 10%. At 40% the snoop engine's
-pin placement failed. The error unit run was stopped in its first detailed
-routing pass, with 3,052 violations, after about 80 minutes. That run had
-the earlier error unit, which took the line, ID and tag vectors of every
-tracker. The present unit has 610 port bits at the mid build (Yosys ``stat``
-after elaboration), and it has not been laid out again.
+utilization and the error unit (3,563) at 10%. At 40% the snoop engine's pin
+placement failed. The error unit run had the earlier error unit, which took
+the line, ID and tag vectors of every tracker. The present unit has 610 port
+bits at the mid build (Yosys ``stat`` after elaboration), and it has not been
+laid out again. On the RTL of fd38dc0 the write tracker had 3,482 pins at the
+mid build, the read tracker 2,758, the ordering table 2,456 and the reorder
+unit 527, which fit at 40%.
 
 Note that the BC Liberty files of the platform come from a later release than
 the WC files, and the flow warns (STA-1111) that the timing groups of the
 XOR, XNOR and half-adder cells of the BC files are not found in the WC cells.
 We did not check how OpenSTA times those arcs at BC.
+
 Unit interfaces
 ---------------
 
