@@ -1374,6 +1374,14 @@ the same way.
        free list, the free list head and use, and one B contribution follows
        each retire (``iocb_ownership_checker``)
      - smtbmc yices, k-induction, unbounded
+   * - read
+     - ``iocb_read_tracker``
+     - every read tracker is allocated only when unused and free, by exactly
+       the entry that the allocation names, is in exactly one of the free
+       list, the free list head and use, is freed only while in use (so at
+       most once per allocation) and only after its release, and is released,
+       ready or on ``m_rreq`` only while in use (``iocb_read_life_checker``)
+     - smtbmc yices, k-induction, unbounded
 
 The k-induction proofs use helper assertions. Of the snoops parked on one
 write and not yet committed, exactly one took the hold and it is the
@@ -1486,6 +1494,47 @@ age 23, so its answer could not reach the port within 24 cycles.
 ``oldest answer first`` case, which fails on the old engine with answers out
 of order.
 
+The read tracker proof runs on ``iocb_formal_read``, which holds the read
+tracker alone at 10-bit addresses and 64-bit data. Its allocation, release,
+atomic and fabric inputs follow ``iocb_read_home_env`` (see Assumptions),
+and the ordering bits, snoop marks, commits, device turns, timeout ticks and
+the ready signals of the request lane and the atomic result port are free.
+Line data, byte masks, homes and the ID and tag of error reports are held
+at zero, and the sby script maps the mask and read data RAMs to flops, so
+their bits drop out as unused.
+
+``iocb_read_life_checker`` records for each tracker whether it is in use
+(allocated and not yet freed) and whether it has been released since its
+allocation. A tracker is freed when its entry raises ``finish``, which
+needs the release from the reorder unit and a final answer. The proof shows
+the following.
+
+* An allocation names a tracker that is not in use, exactly that entry sees
+  the allocation, and the entry is in its free state
+  (``read_alloc_unused``, ``read_alloc_named``, ``read_alloc_free_entry``).
+  With the rule that the ordering table allocates the free list head, the
+  tracker taken is the one that the free list offered.
+* Each tracker is in exactly one of the free list, the free list head and
+  use (``read_one_place``).
+* A tracker is freed only while in use, so at most once per allocation, and
+  only after its release (``read_freed_in_use``,
+  ``read_freed_after_release``).
+* A release, a ready line and a request on ``m_rreq`` belong only to a
+  tracker in use (``read_release_in_use``, ``read_ready_in_use``,
+  ``read_request_in_use``).
+
+The induction rests on helpers in ``iocb_read_state_checker``, which read
+the entry registers of the four trackers and are bound only in the formal
+build. The in-use record matches the entry state and the release record
+matches the entry's own. A request at the home model is held by a pending
+entry with the same retry permission, a request in the request register
+belongs to a pending entry that the home has not seen yet, a retried
+request waits in the retry state, and an atomic whose ATOMIC message has
+not left waits in the wait state with retry off. The allocation checks on
+the entries are in the same module for the same reason. The proof closes by
+k-induction at depth 12, and the planted faults of this proof fail in the
+base case at steps 4 to 9.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -1540,6 +1589,21 @@ assumptions of the port proof encode H1 and H9 only.
   assumption restricts the order or timing of grants, retries, snoops,
   commits (``wt_may_commit`` and the chain inputs are free) or the port's
   ready signals.
+* Read tracker proof (``iocb_read_home_env``). The ordering table allocates
+  only the head of the read free list, with ``rt_alloc_index`` equal to
+  ``rt_free_index`` (Allocation in the architecture notes). The reorder unit
+  releases a tracker only while its line is ready and once per allocation,
+  because it learns of each line once from ``rt_alloc`` and releases it
+  after the line's last beat has been read. The write tracker sends an
+  atomic's ATOMIC message once per allocation and not in the allocation
+  cycle, since it needs a grant first. The home answers each read lane
+  request and each ATOMIC message once (H2), with data for a read or an
+  atomic, COMPLETION for CLEAN and INVALIDATE and RETRY only for a request
+  sent with ``allow_retry`` high, and the fabric port passes on a credit
+  grant only to a retried request. The fields of an allocation, the ordering
+  bits (``rt_may_issue``, ``rt_may_issue_stored``, ``rt_order_point``),
+  snoop marks, commits, device turns, timeout ticks, the B handshake of an
+  atomic and the ready signals are free.
 
 No assumption restricts the order of grants, retries, credit grants or
 snoops, or a snoop in the cycle of a grant. The home may send a second snoop
@@ -1646,6 +1710,25 @@ assertion. A fault whose proof still passes, or ends undecided, fails
      - owner
      - a retire reaches every tracker waiting for the retire port
      - ``live_is_busy`` (a helper)
+   * - F30
+     - read
+     - a read tracker is freed at its final answer without waiting for its
+       release
+     - ``read_freed_after_release``
+   * - F31
+     - read
+     - an allocation keeps the release of the tracker's previous line
+     - ``read_released_matches`` (a helper)
+   * - F32
+     - read
+     - the free list keeps its head after an allocation that goes straight
+       to the request register
+     - ``read_one_place``
+   * - F33
+     - read
+     - an entry decides the allocation bypass on ``rt_may_issue_stored``
+       instead of ``rt_may_issue``
+     - ``read_request_pending`` (a helper)
 
 Results
 ~~~~~~~
@@ -1666,11 +1749,17 @@ order           pass    depth 11    253 s
 bresp           pass    unbounded   15 s
 rbeat           pass    unbounded   61 s
 owner           pass    unbounded   210 s
+read            pass    unbounded   6 s
 ==============  ======  ==========  ======
 
 All 21 planted faults were caught, each by the assertion named in its row,
 F01 to F15 in 3 s to 29 s and the six faults of the owner proof in 123 s
 to 155 s.
+
+The read proof was added later and run alone with ``make formal-proof-read``
+(6 s), and its faults with ``make formal-fault-F30`` to
+``make formal-fault-F33``, each caught in 6 s to 10 s by the assertion named
+in its row. The other rows are from the earlier ``make -j3 formal`` run.
 
 ``iocb_ownership_checker`` is bound in every test that builds the write
 tracker, and ``iocb_ownership_sva`` states the same rules as implications
@@ -1678,8 +1767,10 @@ beside it, so every top-level test and every write tracker unit test runs
 both. ``iocb_read_life_sva`` states the life of a read tracker in the same
 way for every test that builds the read tracker: it is allocated only when
 unused, released once per allocation, freed only after its release, and it
-is in exactly one of the free list, the free list head and use. The read
-tracker rules are checked in simulation only.
+is in exactly one of the free list, the free list head and use, and it is
+ready or on ``m_rreq`` only while in use. ``iocb_read_life_checker``, bound
+beside it in the same tests, holds the single-expression form of these
+rules that the read proof proves.
 
 The B and R proofs cover part of the rule that every line of a burst gets
 exactly one B contribution or one set of R beats. The ownership proof
@@ -1691,8 +1782,10 @@ every line of its burst, once. That each line of a burst gets its own
 tracker, and that an allocated tracker retires at all, are not proved. For
 reads, the R beat proof shows that a started burst sends exactly its
 AxLEN + 1 beats with RLAST on the last, assuming that a burst index is
-started again only after its last beat. The read tracker's allocation,
-release and free are not proved, and neither is the read ordering point.
+started again only after its last beat. The read proof shows that a read
+tracker is freed at most once per allocation and only after its release,
+not that every allocated tracker is freed. The read ordering point is not
+proved.
 
 Gate-level checks
 -----------------
@@ -1778,11 +1871,15 @@ Not covered yet
   replaced it. The line of M27 went when INT_STATUS began to follow the write
   tracker counts, and M33 replaced it. The line of M11 went when snoops could
   park together on one write, and M34 replaced it.
-* The formal proofs do not cover the read ordering point or the life of a
-  read tracker, which is only simulated. The owner proof shows that a write
-  tracker retires at most once and only after its allocation, not that
-  every allocated tracker retires, and it does not show that every line of
-  a burst gets its own tracker.
+* The formal proofs do not cover the read ordering point. The owner proof
+  shows that a write tracker retires at most once and only after its
+  allocation, not that every allocated tracker retires, and it does not
+  show that every line of a burst gets its own tracker.
+* The read proof runs the read tracker alone, at 10-bit addresses and with
+  the line data, masks, homes and report fields held at zero. It shows that
+  a read tracker is freed at most once per allocation, not that it is freed
+  at all, and it runs on the allocation ports in which an atomic's read
+  allocation comes in its transfer cycle.
 * The owner proof runs at 10-bit addresses and with the line data, byte
   enables and home table held at zero. Its home model counts a release as
   reaching the home when it is decided.

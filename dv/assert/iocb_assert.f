@@ -22,6 +22,7 @@ dv/assert/iocb_snoop_bind.sv
 dv/assert/iocb_snoop_answer_checker.sv
 dv/assert/iocb_ownership_checker.sv
 dv/assert/iocb_ownership_sva.sv
+dv/assert/iocb_read_life_checker.sv
 dv/assert/iocb_read_life_sva.sv
 dv/assert/iocb_commit_select_checker.sv
 dv/assert/iocb_commit_order_checker.sv

@@ -7,6 +7,9 @@ module iocb_read_life_sva #(
     rt_alloc_index,
     rt_release_valid,
     rt_release_index,
+    rt_ready,
+    m_rreq_valid,
+    m_rreq_index,
     finish,
     available,
     head_valid,
@@ -21,6 +24,9 @@ module iocb_read_life_sva #(
   input logic [RT_INDEX_WIDTH-1:0] rt_alloc_index;
   input logic rt_release_valid;
   input logic [RT_INDEX_WIDTH-1:0] rt_release_index;
+  input logic [READ_TRACKERS-1:0] rt_ready;
+  input logic m_rreq_valid;
+  input logic [RT_INDEX_WIDTH-1:0] m_rreq_index;
   input logic [READ_TRACKERS-1:0] finish;
   input logic [READ_TRACKERS-1:0] available;  // free list, not yet at its head
   input logic head_valid;
@@ -58,6 +64,11 @@ module iocb_read_life_sva #(
       read_freed_after_release :
       assert property (@(posedge clk) disable iff (!rst_n)
           finish[tracker] |-> in_use && (released || release_here));
+      read_ready_while_used :
+      assert property (@(posedge clk) disable iff (!rst_n) rt_ready[tracker] |-> in_use);
+      read_request_while_used :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_rreq_valid && m_rreq_index == INDEX |-> in_use);
       read_in_one_place :
       assert property (@(posedge clk) disable iff (!rst_n)
           $onehot({available[tracker], at_head, in_use}));
@@ -75,6 +86,9 @@ bind iocb_read_tracker iocb_read_life_sva #(
     .rt_alloc_index(rt_alloc_index),
     .rt_release_valid(rt_release_valid),
     .rt_release_index(rt_release_index),
+    .rt_ready(rt_ready),
+    .m_rreq_valid(m_rreq_valid),
+    .m_rreq_index(m_rreq_index),
     .finish(finish),
     .available(u_free_list.available_reg),
     .head_valid(u_free_list.head_valid_reg),

@@ -616,3 +616,159 @@ module iocb_owner_home_env #(
       !(wt_alloc_valid && iocb_is_atomic(wt_alloc_opcode) && wt_alloc_rtype == IOCB_RTYPE_DEVICE));
 
 endmodule
+
+// HOME SIDE OF THE READ TRACKER PROOF
+// The ordering table allocates the head of the free list. The reorder unit
+// releases a tracker only while its line is ready, and once per allocation,
+// because it learns of each line once from rt_alloc and releases it after the
+// line's last beat. The write tracker sends an atomic's ATOMIC message once
+// per allocation, after the allocation cycle. The home answers each read lane
+// request and each ATOMIC message once (H2), with READ_DATA or ATOMIC_RESULT
+// for a read or an atomic, COMPLETION for CLEAN and INVALIDATE, and RETRY only
+// for a request sent with allow_retry high, and sends a credit grant only to
+// a retried request.
+module iocb_read_home_env #(
+    parameter READ_TRACKERS = 4
+) (
+    clk,
+    rst_n,
+    rt_free_valid,
+    rt_free_index,
+    rt_alloc_valid,
+    rt_alloc_index,
+    rt_alloc_opcode,
+    rt_ready,
+    rt_release_valid,
+    rt_release_index,
+    atomic_sent_valid,
+    atomic_sent_index,
+    m_rreq_valid,
+    m_rreq_ready,
+    m_rreq_opcode,
+    m_rreq_index,
+    m_rreq_allow_retry,
+    s_rrsp_valid,
+    s_rrsp_opcode,
+    s_rrsp_index,
+    s_rregrant_valid,
+    s_rregrant_index,
+    s_rdat_valid,
+    s_rdat_index
+);
+
+  `include "iocb_defs.vh"
+
+  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
+
+  input wire clk;
+  input wire rst_n;
+  input wire rt_free_valid;
+  input wire [RT_INDEX_WIDTH-1:0] rt_free_index;
+  input wire rt_alloc_valid;
+  input wire [RT_INDEX_WIDTH-1:0] rt_alloc_index;
+  input wire [IOCB_OPCODE_WIDTH-1:0] rt_alloc_opcode;
+  input wire [READ_TRACKERS-1:0] rt_ready;
+  input wire rt_release_valid;
+  input wire [RT_INDEX_WIDTH-1:0] rt_release_index;
+  input wire atomic_sent_valid;
+  input wire [RT_INDEX_WIDTH-1:0] atomic_sent_index;
+  input wire m_rreq_valid;
+  input wire m_rreq_ready;
+  input wire [IOCB_FAB_OPCODE_WIDTH-1:0] m_rreq_opcode;
+  input wire [RT_INDEX_WIDTH-1:0] m_rreq_index;
+  input wire m_rreq_allow_retry;
+  input wire s_rrsp_valid;
+  input wire [IOCB_FAB_OPCODE_WIDTH-1:0] s_rrsp_opcode;
+  input wire [RT_INDEX_WIDTH-1:0] s_rrsp_index;
+  input wire s_rregrant_valid;
+  input wire [RT_INDEX_WIDTH-1:0] s_rregrant_index;
+  input wire s_rdat_valid;
+  input wire [RT_INDEX_WIDTH-1:0] s_rdat_index;
+
+  wire request_sent;
+
+  assign request_sent = m_rreq_valid & m_rreq_ready;
+
+  genvar tracker;
+  generate
+    for (tracker = 0; tracker < READ_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [RT_INDEX_WIDTH-1:0] INDEX = tracker;
+      reg asked;  // request or ATOMIC at the home, not yet answered
+      reg asked_data;  // answered on the data channel
+      reg asked_retry;
+      reg retried;  // RETRY taken, credit grant not yet sent
+      reg atomic_owed;  // atomic allocated, ATOMIC message not yet sent
+      reg released;  // released since its allocation
+      wire alloc_here;
+      wire request_here;
+      wire atomic_here;
+      wire rsp_here;
+      wire dat_here;
+      wire regrant_here;
+      wire release_here;
+
+      assign alloc_here = rt_alloc_valid && rt_alloc_index == INDEX;
+      assign request_here = request_sent && m_rreq_index == INDEX;
+      assign atomic_here = atomic_sent_valid && atomic_sent_index == INDEX;
+      assign rsp_here = s_rrsp_valid && s_rrsp_index == INDEX;
+      assign dat_here = s_rdat_valid && s_rdat_index == INDEX;
+      assign regrant_here = s_rregrant_valid && s_rregrant_index == INDEX;
+      assign release_here = rt_release_valid && rt_release_index == INDEX;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          asked <= 1'b0;
+          asked_data <= 1'b0;
+          asked_retry <= 1'b0;
+          retried <= 1'b0;
+          atomic_owed <= 1'b0;
+          released <= 1'b0;
+        end else begin
+          if (request_here) begin
+            asked <= 1'b1;
+            asked_data <= m_rreq_opcode != IOCB_REQ_CLEAN && m_rreq_opcode != IOCB_REQ_INVALIDATE;
+            asked_retry <= m_rreq_allow_retry;
+          end else if (atomic_here) begin
+            asked <= 1'b1;
+            asked_data <= 1'b1;
+            asked_retry <= 1'b0;
+          end else if (rsp_here || dat_here) begin
+            asked <= 1'b0;
+          end
+          if (rsp_here && s_rrsp_opcode == IOCB_RSP_RETRY) begin
+            retried <= 1'b1;
+          end else if (regrant_here) begin
+            retried <= 1'b0;
+          end
+          if (alloc_here) begin
+            atomic_owed <= iocb_is_atomic(rt_alloc_opcode);
+          end else if (atomic_here) begin
+            atomic_owed <= 1'b0;
+          end
+          released <= release_here || (released && !alloc_here);
+        end
+      end
+
+      // ANSWERS
+      read_response_answers :
+      assume property (@(posedge clk) !(rsp_here && !(
+          (asked && !asked_data && s_rrsp_opcode == IOCB_RSP_COMPLETION) ||
+          (asked && asked_retry && s_rrsp_opcode == IOCB_RSP_RETRY))));
+      read_data_answers :
+      assume property (@(posedge clk) !(dat_here && (!(asked && asked_data) || rsp_here)));
+      read_credit_grant_after_retry :
+      assume property (@(posedge clk) !(regrant_here && !retried));
+
+      // WRITE TRACKER AND REORDER UNIT
+      atomic_sent_once :
+      assume property (@(posedge clk) !(atomic_here && !atomic_owed));
+      release_ready_once :
+      assume property (@(posedge clk) !(release_here && (!rt_ready[tracker] || released)));
+    end
+  endgenerate
+
+  read_alloc_free_head :
+  assume property (@(posedge clk)
+      !(rt_alloc_valid && !(rt_free_valid && rt_alloc_index == rt_free_index)));
+
+endmodule

@@ -843,3 +843,101 @@ module iocb_owner_state_checker #(
   endgenerate
 
 endmodule
+
+// READ TRACKER STATE
+// Ties the life checker and the home model of the read proof to the entry
+// states. Allocation into a busy entry and allocation of an entry other than
+// the one named by rt_alloc_index are properties of the proof, the rest are
+// induction helpers.
+module iocb_read_state_checker #(
+    parameter READ_TRACKERS = 4
+) (
+    clk,
+    rst_n,
+    rt_alloc_valid,
+    rt_alloc_index,
+    entry_alloc,
+    state_flat,
+    released_flat,
+    allow_retry_flat,
+    atomic,
+    in_use,
+    released,
+    asked,
+    asked_retry,
+    retried,
+    atomic_owed,
+    rreq_valid,
+    rreq_index,
+    rreq_allow_retry
+);
+
+  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
+  localparam STATE_WIDTH = 3;
+  localparam [STATE_WIDTH-1:0] STATE_FREE = 3'd0;
+  localparam [STATE_WIDTH-1:0] STATE_WAIT = 3'd1;
+  localparam [STATE_WIDTH-1:0] STATE_PENDING = 3'd2;
+  localparam [STATE_WIDTH-1:0] STATE_RETRY = 3'd3;
+  localparam [STATE_WIDTH-1:0] STATE_DONE = 3'd4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic rt_alloc_valid;
+  input logic [RT_INDEX_WIDTH-1:0] rt_alloc_index;
+  input logic [READ_TRACKERS-1:0] entry_alloc;  // allocation seen by each entry
+  input logic [READ_TRACKERS*STATE_WIDTH-1:0] state_flat;
+  input logic [READ_TRACKERS-1:0] released_flat;
+  input logic [READ_TRACKERS-1:0] allow_retry_flat;
+  input logic [READ_TRACKERS-1:0] atomic;
+  input logic [READ_TRACKERS-1:0] in_use;
+  input logic [READ_TRACKERS-1:0] released;
+  input logic [READ_TRACKERS-1:0] asked;
+  input logic [READ_TRACKERS-1:0] asked_retry;
+  input logic [READ_TRACKERS-1:0] retried;
+  input logic [READ_TRACKERS-1:0] atomic_owed;
+  input logic rreq_valid;
+  input logic [RT_INDEX_WIDTH-1:0] rreq_index;
+  input logic rreq_allow_retry;
+
+  // ALLOCATION
+  read_alloc_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_alloc == ({{(READ_TRACKERS - 1) {1'b0}}, rt_alloc_valid} << rt_alloc_index));
+
+  genvar tracker;
+  generate
+    for (tracker = 0; tracker < READ_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [RT_INDEX_WIDTH-1:0] INDEX = tracker;
+      logic [STATE_WIDTH-1:0] state;
+
+      assign state = state_flat[tracker*STATE_WIDTH+:STATE_WIDTH];
+
+      read_alloc_free_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(entry_alloc[tracker] && state != STATE_FREE));
+
+      // HELPERS
+      read_state_known :
+      assert property (@(posedge clk) disable iff (!rst_n) state <= STATE_DONE);
+      read_in_use_busy :
+      assert property (@(posedge clk) disable iff (!rst_n) in_use[tracker] == (state != STATE_FREE));
+      read_released_matches :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(in_use[tracker] && released[tracker] != released_flat[tracker]));
+      read_asked_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(asked[tracker] && state != STATE_PENDING) &&
+          !(retried[tracker] && state != STATE_RETRY) &&
+          !(atomic_owed[tracker] && !(state == STATE_WAIT && atomic[tracker] &&
+            !allow_retry_flat[tracker])));
+      read_request_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(rreq_valid && rreq_index == INDEX && (state != STATE_PENDING || asked[tracker])));
+      read_retry_matches :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(asked[tracker] && asked_retry[tracker] != allow_retry_flat[tracker]) &&
+          !(rreq_valid && rreq_index == INDEX && rreq_allow_retry != allow_retry_flat[tracker]));
+    end
+  endgenerate
+
+endmodule

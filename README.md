@@ -176,8 +176,9 @@ handshake of the test.
 | RTL branch points hit | at least 90% | 99.2% (776 of 782) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass, all 21 planted faults caught | `make formal` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass, all 21 planted faults caught (run before the read tracker proof was added) | `make formal` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 210 s, faults F16 to F21 caught | `make formal-proof-owner` |
+| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 6 s, faults F30 to F33 caught | `make formal-proof-read` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
 credit conservation with the 24-cycle snoop answer bound and the oldest-first
@@ -192,7 +193,10 @@ write-back or release, and a write-back, reserved write-back or release goes
 only with a held line) and the life of a write tracker (allocated only when
 unused, retired at most once, freed only after its retire, one B
 contribution per retire), against a home model that follows the home
-obligations. Commit order in the ordering table is proved to depth 11,
+obligations, and the life of a read tracker (allocated only when unused, by
+the entry the allocation names, in exactly one of the free list, its head
+and use, freed at most once per allocation and only after its release).
+Commit order in the ordering table is proved to depth 11,
 which covers one ownership round trip with the home answering at its
 earliest.
 
@@ -312,8 +316,9 @@ reading, or a point that is not met. No test of `make test` fails and
   and declarations are left out, so they are not split further.
 - Formal reach. The ordering table proof is bounded at depth 11, because the
   invariants on its list links, stamps and ageing that induction needs are
-  not written. The read ordering point and the life of a read tracker are
-  checked in simulation only. The ownership proof shows that a write
+  not written. The read ordering point is checked in simulation only, and
+  the read tracker proof shows that a read tracker is freed at most once,
+  not that it is freed at all. The ownership proof shows that a write
   tracker retires at most once and is freed only after its retire, not
   that it retires at all, and it does not prove that each line of a burst
   has its own tracker. The port proof assumes that a held write
