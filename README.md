@@ -176,7 +176,7 @@ handshake of the test.
 | RTL branch points hit | at least 90% | 99.2% (776 of 782) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass, all 21 planted faults caught (run before the read tracker proof was added) | `make formal` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass with all 21 planted faults caught in the last full run; order (now unbounded) and the new readorder pass, and F08 and F40 to F42 are caught, in their own targets | `make formal`, `make formal-proof-order`, `make formal-proof-readorder`, `make formal-fault-<id>` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 210 s, faults F16 to F21 caught | `make formal-proof-owner` |
 | Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 6 s, faults F30 to F33 caught | `make formal-proof-read` |
 
@@ -190,15 +190,16 @@ exactly beat AxLEN + 1) are proved without a bound by k-induction. So are
 exclusive ownership on the whole write tracker with the snoop engine (no two
 trackers hold one line, a tracker holds its line only from a grant until its
 write-back or release, and a write-back, reserved write-back or release goes
-only with a held line) and the life of a write tracker (allocated only when
+only with a held line), the life of a write tracker (allocated only when
 unused, retired at most once, freed only after its retire, one B
 contribution per retire), against a home model that follows the home
-obligations, and the life of a read tracker (allocated only when unused, by
-the entry the allocation names, in exactly one of the free list, its head
-and use, freed at most once per allocation and only after its release).
-Commit order in the ordering table is proved to depth 11,
-which covers one ownership round trip with the home answering at its
-earliest.
+obligations, commit order in the ordering table, and the life of a read
+tracker (allocated only when unused, by the entry the allocation names, in
+exactly one of the free list, its head and use, freed at most once per
+allocation and only after its release). The read ordering
+point (a read reaches it only after every older write of its list has
+retired, and a relaxed read at once) is a bounded proof at depth 7, with a
+depth-12 run outside CI.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
@@ -314,19 +315,20 @@ reading, or a point that is not met. No test of `make test` fails and
   of the eleven units. Five other files have 580 to 770 lines, but none has
   more than about 380 lines of statements and instances once its port list
   and declarations are left out, so they are not split further.
-- Formal reach. The ordering table proof is bounded at depth 11, because the
-  invariants on its list links, stamps and ageing that induction needs are
-  not written. The read ordering point is checked in simulation only, and
-  the read tracker proof shows that a read tracker is freed at most once,
-  not that it is freed at all. The ownership proof shows that a write
-  tracker retires at most once and is freed only after its retire, not
-  that it retires at all, and it does not prove that each line of a burst
-  has its own tracker. The port proof assumes that a held write
-  commits within 12 cycles, which the commit proof shows only while the
-  reserved write-back path is free. The slot-order wait that the old snoop
-  engine allowed (a parked snoop answered after 24 cycles) was found by a
-  deeper bounded proof and is reproduced by a unit test, not a top-level
-  test.
+- Formal reach. The read ordering proof is bounded at depth 7 in CI, which
+  does not reach a write tracker allocated again, because induction with our
+  helper assertions did not finish and each bounded step past 6 takes
+  minutes. The depth-12 run (`make formal-deep-readorder`) has not been run
+  to completion. The read tracker proof shows that a read tracker is freed
+  at most once, not that it is freed at all.
+  The ownership proof shows that a write tracker retires at most once and is
+  freed only after its retire, not that it retires at all, and it does not
+  prove that each line of a burst has its own tracker. The port proof
+  assumes that a held write commits within 12 cycles, which the commit proof
+  shows only while the reserved write-back path is free. The slot-order wait
+  that the old snoop engine allowed (a parked snoop answered after 24
+  cycles) was found by a deeper bounded proof and is reproduced by a unit
+  test, not a top-level test.
 - A device access gets its turn two cycles after it is allocated into an
   idle queue, and a device write issues one cycle later again, because the
   write tracker registers its turn once more. No target covers device
