@@ -1568,10 +1568,11 @@ needs the release from the reorder unit and a final answer. The proof shows
 the following.
 
 * An allocation names a tracker that is not in use, exactly that entry sees
-  the allocation, and the entry is in its free state
-  (``read_alloc_unused``, ``read_alloc_named``, ``read_alloc_free_entry``).
-  With the rule that the ordering table allocates the free list head, the
-  tracker taken is the one that the free list offered.
+  the allocation in the next cycle (from the group copies of ``rt_alloc``),
+  and the entry is then in its free state (``read_alloc_unused``,
+  ``read_alloc_named``, ``read_alloc_free_entry``). With the rule that the
+  ordering table allocates the free list head, the tracker taken is the one
+  that the free list offered.
 * Each tracker is in exactly one of the free list, the free list head and
   use (``read_one_place``).
 * A tracker is freed only while in use, so at most once per allocation, and
@@ -1583,15 +1584,17 @@ the following.
 
 The induction rests on helpers in ``iocb_read_state_checker``, which read
 the entry registers of the four trackers and are bound only in the formal
-build. The in-use record matches the entry state and the release record
-matches the entry's own. A request at the home model is held by a pending
+build. A tracker is in use exactly while its entry is busy or takes the
+allocation, and the release record matches the entry's own once the entry
+has taken it. A request at the home model is held by a pending
 entry with the same retry permission, a request in the request register
-belongs to a pending entry that the home has not seen yet, a retried
+belongs to a pending entry that the home has not seen yet (or to the entry
+taking the allocation that loaded it), a retried
 request waits in the retry state, and an atomic whose ATOMIC message has
 not left waits in the wait state with retry off. The allocation checks on
 the entries are in the same module for the same reason. The proof closes by
 k-induction at depth 12, and the planted faults of this proof fail in the
-base case at steps 4 to 9.
+base case at steps 4 to 10.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1667,13 +1670,17 @@ assumptions of the port proof encode H1 and H9 only.
   releases a tracker only while its line is ready and once per allocation,
   because it learns of each line once from ``rt_alloc`` and releases it
   after the line's last beat has been read. The write tracker sends an
-  atomic's ATOMIC message once per allocation and not in the allocation
-  cycle, since it needs a grant first. The home answers each read lane
+  atomic's ATOMIC message once per allocation and not in the cycle of the
+  read allocation or the next, which the entry needs to take it. The
+  ATOMIC message leaves from the write-back path several registers after
+  ``wt_alloc``, and the read allocation of an atomic comes one cycle after
+  ``wt_alloc``. The home answers each read lane
   request and each ATOMIC message once (H2), with data for a read or an
   atomic, COMPLETION for CLEAN and INVALIDATE and RETRY only for a request
   sent with ``allow_retry`` high, and the fabric port passes on a credit
   grant only to a retried request. The fields of an allocation, the ordering
-  bits (``rt_may_issue``, ``rt_may_issue_stored``, ``rt_order_point``),
+  bits (``rt_alloc_may_issue``, ``rt_alloc_order_point``, ``rt_may_issue``,
+  ``rt_order_point``),
   snoop marks, commits, device turns, timeout ticks, the B handshake of an
   atomic and the ready signals are free.
 
@@ -1798,9 +1805,13 @@ assertion. A fault whose proof still passes, or ends undecided, fails
      - ``read_one_place``
    * - F33
      - read
-     - an entry decides the allocation bypass on ``rt_may_issue_stored``
-       instead of ``rt_may_issue``
+     - an entry never learns that its allocation went straight to the request
+       register
      - ``read_request_pending`` (a helper)
+   * - F34
+     - read
+     - the group copy of an allocation repeats in every later cycle
+     - ``read_alloc_named``, ``read_alloc_free_entry``
    * - F40
      - order
      - the predecessor of a leaving tail does not become the tail
@@ -1834,7 +1845,7 @@ bresp           pass    unbounded   15 s
 rbeat           pass    unbounded   61 s
 owner           pass    unbounded   210 s
 readorder       pass    depth 7     182 s
-read            pass    unbounded   6 s
+read            pass    unbounded   8 s
 ==============  ======  ==========  ======
 
 All 21 planted faults were caught, each by the assertion named in its row,
@@ -1849,9 +1860,9 @@ before completion. Steps 0 to 6 took 100 s and step 7 had not finished
 after a further 9 minutes, so we expect the run to take hours.
 
 The read proof was added later and run alone with ``make formal-proof-read``
-(6 s), and its faults with ``make formal-fault-F30`` to
-``make formal-fault-F33``, each caught in 6 s to 10 s by the assertion named
-in its row.
+(8 s), and its faults with ``make formal-fault-F30`` to
+``make formal-fault-F34``, each caught in 8 s to 12 s by the assertions
+named in its row.
 
 ``iocb_ownership_checker`` is bound in every test that builds the write
 tracker, and ``iocb_ownership_sva`` states the same rules as implications
@@ -1971,8 +1982,8 @@ Not covered yet
 * The read proof runs the read tracker alone, at 10-bit addresses and with
   the line data, masks, homes and report fields held at zero. It shows that
   a read tracker is freed at most once per allocation, not that it is freed
-  at all, and it runs on the allocation ports in which an atomic's read
-  allocation comes in its transfer cycle.
+  at all. That the ATOMIC message never leaves within a cycle of its read
+  allocation is assumed there and not proved across the two trackers.
 * The owner proof runs at 10-bit addresses and with the line data, byte
   enables and home table held at zero. Its home model counts a release as
   reaching the home when it is decided.

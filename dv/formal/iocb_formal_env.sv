@@ -622,11 +622,12 @@ endmodule
 // releases a tracker only while its line is ready, and once per allocation,
 // because it learns of each line once from rt_alloc and releases it after the
 // line's last beat. The write tracker sends an atomic's ATOMIC message once
-// per allocation, after the allocation cycle. The home answers each read lane
-// request and each ATOMIC message once (H2), with READ_DATA or ATOMIC_RESULT
-// for a read or an atomic, COMPLETION for CLEAN and INVALIDATE, and RETRY only
-// for a request sent with allow_retry high, and sends a credit grant only to
-// a retried request.
+// per allocation, and not in the cycle of the read allocation or the next,
+// because it leaves from the write-back path several registers after
+// wt_alloc. The home answers each read lane request and each ATOMIC message
+// once (H2), with READ_DATA or ATOMIC_RESULT for a read or an atomic,
+// COMPLETION for CLEAN and INVALIDATE, and RETRY only for a request sent with
+// allow_retry high, and sends a credit grant only to a retried request.
 module iocb_read_home_env #(
     parameter READ_TRACKERS = 4
 ) (
@@ -698,6 +699,7 @@ module iocb_read_home_env #(
       reg asked_retry;
       reg retried;  // RETRY taken, credit grant not yet sent
       reg atomic_owed;  // atomic allocated, ATOMIC message not yet sent
+      reg atomic_new;  // atomic allocated in the previous cycle
       reg released;  // released since its allocation
       wire alloc_here;
       wire request_here;
@@ -722,8 +724,10 @@ module iocb_read_home_env #(
           asked_retry <= 1'b0;
           retried <= 1'b0;
           atomic_owed <= 1'b0;
+          atomic_new <= 1'b0;
           released <= 1'b0;
         end else begin
+          atomic_new <= alloc_here && iocb_is_atomic(rt_alloc_opcode);
           if (request_here) begin
             asked <= 1'b1;
             asked_data <= m_rreq_opcode != IOCB_REQ_CLEAN && m_rreq_opcode != IOCB_REQ_INVALIDATE;
@@ -761,7 +765,7 @@ module iocb_read_home_env #(
 
       // WRITE TRACKER AND REORDER UNIT
       atomic_sent_once :
-      assume property (@(posedge clk) !(atomic_here && !atomic_owed));
+      assume property (@(posedge clk) !(atomic_here && (!atomic_owed || atomic_new)));
       release_ready_once :
       assume property (@(posedge clk) !(release_here && (!rt_ready[tracker] || released)));
     end

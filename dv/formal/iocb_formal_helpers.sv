@@ -847,7 +847,7 @@ endmodule
 // READ TRACKER STATE
 // Ties the life checker and the home model of the read proof to the entry
 // states. Allocation into a busy entry and allocation of an entry other than
-// the one named by rt_alloc_index are properties of the proof, the rest are
+// the one that rt_alloc named are properties of the proof, the rest are
 // induction helpers.
 module iocb_read_state_checker #(
     parameter READ_TRACKERS = 4
@@ -900,9 +900,24 @@ module iocb_read_state_checker #(
   input logic rreq_allow_retry;
 
   // ALLOCATION
+  // The entries take an allocation from its registered copies a cycle after
+  // rt_alloc.
+  logic alloc_valid_reg;
+  logic [RT_INDEX_WIDTH-1:0] alloc_index_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid_reg <= 1'b0;
+      alloc_index_reg <= {RT_INDEX_WIDTH{1'b0}};
+    end else begin
+      alloc_valid_reg <= rt_alloc_valid;
+      alloc_index_reg <= rt_alloc_index;
+    end
+  end
+
   read_alloc_named :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_alloc == ({{(READ_TRACKERS - 1) {1'b0}}, rt_alloc_valid} << rt_alloc_index));
+      entry_alloc == ({{(READ_TRACKERS - 1) {1'b0}}, alloc_valid_reg} << alloc_index_reg));
 
   genvar tracker;
   generate
@@ -920,23 +935,28 @@ module iocb_read_state_checker #(
       read_state_known :
       assert property (@(posedge clk) disable iff (!rst_n) state <= STATE_DONE);
       read_in_use_busy :
-      assert property (@(posedge clk) disable iff (!rst_n) in_use[tracker] == (state != STATE_FREE));
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_use[tracker] == (state != STATE_FREE || entry_alloc[tracker]));
       read_released_matches :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(in_use[tracker] && released[tracker] != released_flat[tracker]));
+          !(in_use[tracker] && !entry_alloc[tracker] &&
+            released[tracker] != released_flat[tracker]) &&
+          !(entry_alloc[tracker] && released[tracker]));
       read_asked_pending :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(asked[tracker] && state != STATE_PENDING) &&
           !(retried[tracker] && state != STATE_RETRY) &&
-          !(atomic_owed[tracker] && !(state == STATE_WAIT && atomic[tracker] &&
-            !allow_retry_flat[tracker])));
+          !(atomic_owed[tracker] && !entry_alloc[tracker] &&
+            !(state == STATE_WAIT && atomic[tracker] && !allow_retry_flat[tracker])));
       read_request_pending :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(rreq_valid && rreq_index == INDEX && (state != STATE_PENDING || asked[tracker])));
+          !(rreq_valid && rreq_index == INDEX &&
+            ((state != STATE_PENDING && !entry_alloc[tracker]) || asked[tracker])));
       read_retry_matches :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(asked[tracker] && asked_retry[tracker] != allow_retry_flat[tracker]) &&
-          !(rreq_valid && rreq_index == INDEX && rreq_allow_retry != allow_retry_flat[tracker]));
+          !(rreq_valid && rreq_index == INDEX && !entry_alloc[tracker] &&
+            rreq_allow_retry != allow_retry_flat[tracker]));
     end
   endgenerate
 

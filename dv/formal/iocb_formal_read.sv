@@ -14,8 +14,9 @@ module iocb_formal_read #(
     rt_alloc_nosnoop,
     rt_alloc_relaxed,
     rt_alloc_wt_index,
+    rt_alloc_may_issue,
+    rt_alloc_order_point,
     rt_may_issue,
-    rt_may_issue_stored,
     rt_order_point,
     snp_mark,
     wt_commit_valid,
@@ -66,8 +67,9 @@ module iocb_formal_read #(
   input wire rt_alloc_nosnoop;
   input wire rt_alloc_relaxed;
   input wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;
+  input wire rt_alloc_may_issue;
+  input wire rt_alloc_order_point;
   input wire [READ_TRACKERS-1:0] rt_may_issue;
-  input wire [READ_TRACKERS-1:0] rt_may_issue_stored;
   input wire [READ_TRACKERS-1:0] rt_order_point;
   input wire [READ_TRACKERS-1:0] snp_mark;
   input wire wt_commit_valid;
@@ -172,8 +174,9 @@ module iocb_formal_read #(
       .rt_alloc_relaxed(rt_alloc_relaxed),
       .rt_alloc_mask(rt_alloc_mask),
       .rt_alloc_wt_index(rt_alloc_wt_index),
+      .rt_alloc_may_issue(rt_alloc_may_issue),
+      .rt_alloc_order_point(rt_alloc_order_point),
       .rt_may_issue(rt_may_issue),
-      .rt_may_issue_stored(rt_may_issue_stored),
       .rt_order_point(rt_order_point),
       .snp_mark(snp_mark),
       .wt_commit_valid(wt_commit_valid),
