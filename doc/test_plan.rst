@@ -1586,15 +1586,14 @@ The induction rests on helpers in ``iocb_read_state_checker``, which read
 the entry registers of the four trackers and are bound only in the formal
 build. A tracker is in use exactly while its entry is busy or takes the
 allocation, and the release record matches the entry's own once the entry
-has taken it. A request at the home model is held by a pending
-entry with the same retry permission, a request in the request register
-belongs to a pending entry that the home has not seen yet (or to the entry
-taking the allocation that loaded it), a retried
-request waits in the retry state, and an atomic whose ATOMIC message has
-not left waits in the wait state with retry off. The allocation checks on
-the entries are in the same module for the same reason. The proof closes by
-k-induction at depth 12, and the planted faults of this proof fail in the
-base case at steps 4 to 10.
+has taken it. A request at the home model is held by a pending entry with
+the same retry permission, a request in the request register belongs to a
+pending entry that the home has not seen yet (or to the entry taking the
+allocation that loaded it), a retried request waits in the retry state, and
+an atomic whose ATOMIC message has not left waits in the wait state with
+retry off. The allocation checks on the entries are in the same module for
+the same reason. The proof closes by k-induction at depth 12, and the
+planted faults of this proof fail in the base case at steps 4 to 10.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1861,7 +1860,7 @@ after a further 9 minutes, so we expect the run to take hours.
 
 The read proof was added later and run alone with ``make formal-proof-read``
 (8 s), and its faults with ``make formal-fault-F30`` to
-``make formal-fault-F34``, each caught in 8 s to 12 s by the assertions
+``make formal-fault-F34``, each caught in 7 s to 12 s by the assertions
 named in its row.
 
 ``iocb_ownership_checker`` is bound in every test that builds the write
