@@ -900,3 +900,121 @@ module iocb_owner_state_checker #(
   endgenerate
 
 endmodule
+
+// READ TRACKER STATE
+// Ties the life checker and the home model of the read proof to the entry
+// states. Allocation into a busy entry and allocation of an entry other than
+// the one that rt_alloc named are properties of the proof, the rest are
+// induction helpers.
+module iocb_read_state_checker #(
+    parameter READ_TRACKERS = 4
+) (
+    clk,
+    rst_n,
+    rt_alloc_valid,
+    rt_alloc_index,
+    entry_alloc,
+    state_flat,
+    released_flat,
+    allow_retry_flat,
+    atomic,
+    in_use,
+    released,
+    asked,
+    asked_retry,
+    retried,
+    atomic_owed,
+    rreq_valid,
+    rreq_index,
+    rreq_allow_retry
+);
+
+  localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
+  localparam STATE_WIDTH = 3;
+  localparam [STATE_WIDTH-1:0] STATE_FREE = 3'd0;
+  localparam [STATE_WIDTH-1:0] STATE_WAIT = 3'd1;
+  localparam [STATE_WIDTH-1:0] STATE_PENDING = 3'd2;
+  localparam [STATE_WIDTH-1:0] STATE_RETRY = 3'd3;
+  localparam [STATE_WIDTH-1:0] STATE_DONE = 3'd4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic rt_alloc_valid;
+  input logic [RT_INDEX_WIDTH-1:0] rt_alloc_index;
+  input logic [READ_TRACKERS-1:0] entry_alloc;  // allocation seen by each entry
+  input logic [READ_TRACKERS*STATE_WIDTH-1:0] state_flat;
+  input logic [READ_TRACKERS-1:0] released_flat;
+  input logic [READ_TRACKERS-1:0] allow_retry_flat;
+  input logic [READ_TRACKERS-1:0] atomic;
+  input logic [READ_TRACKERS-1:0] in_use;
+  input logic [READ_TRACKERS-1:0] released;
+  input logic [READ_TRACKERS-1:0] asked;
+  input logic [READ_TRACKERS-1:0] asked_retry;
+  input logic [READ_TRACKERS-1:0] retried;
+  input logic [READ_TRACKERS-1:0] atomic_owed;
+  input logic rreq_valid;
+  input logic [RT_INDEX_WIDTH-1:0] rreq_index;
+  input logic rreq_allow_retry;
+
+  // ALLOCATION
+  // The entries take an allocation from its registered copies a cycle after
+  // rt_alloc.
+  logic alloc_valid_reg;
+  logic [RT_INDEX_WIDTH-1:0] alloc_index_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid_reg <= 1'b0;
+      alloc_index_reg <= {RT_INDEX_WIDTH{1'b0}};
+    end else begin
+      alloc_valid_reg <= rt_alloc_valid;
+      alloc_index_reg <= rt_alloc_index;
+    end
+  end
+
+  read_alloc_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_alloc == ({{(READ_TRACKERS - 1) {1'b0}}, alloc_valid_reg} << alloc_index_reg));
+
+  genvar tracker;
+  generate
+    for (tracker = 0; tracker < READ_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [RT_INDEX_WIDTH-1:0] INDEX = tracker;
+      logic [STATE_WIDTH-1:0] state;
+
+      assign state = state_flat[tracker*STATE_WIDTH+:STATE_WIDTH];
+
+      read_alloc_free_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(entry_alloc[tracker] && state != STATE_FREE));
+
+      // HELPERS
+      read_state_known :
+      assert property (@(posedge clk) disable iff (!rst_n) state <= STATE_DONE);
+      read_in_use_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_use[tracker] == (state != STATE_FREE || entry_alloc[tracker]));
+      read_released_matches :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(in_use[tracker] && !entry_alloc[tracker] &&
+            released[tracker] != released_flat[tracker]) &&
+          !(entry_alloc[tracker] && released[tracker]));
+      read_asked_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(asked[tracker] && state != STATE_PENDING) &&
+          !(retried[tracker] && state != STATE_RETRY) &&
+          !(atomic_owed[tracker] && !entry_alloc[tracker] &&
+            !(state == STATE_WAIT && atomic[tracker] && !allow_retry_flat[tracker])));
+      read_request_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(rreq_valid && rreq_index == INDEX &&
+            ((state != STATE_PENDING && !entry_alloc[tracker]) || asked[tracker])));
+      read_retry_matches :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(asked[tracker] && asked_retry[tracker] != allow_retry_flat[tracker]) &&
+          !(rreq_valid && rreq_index == INDEX && !entry_alloc[tracker] &&
+            rreq_allow_retry != allow_retry_flat[tracker]));
+    end
+  endgenerate
+
+endmodule

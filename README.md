@@ -178,6 +178,7 @@ handshake of the test.
 | Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass with all 21 planted faults caught in the last full run; order (now unbounded) and the new readorder pass, and F08 and F40 to F42 are caught, in their own targets | `make formal`, `make formal-proof-order`, `make formal-proof-readorder`, `make formal-fault-<id>` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 132 s, faults F16 to F21 caught | `make formal-proof-owner` |
+| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
 credit conservation with the 24-cycle snoop answer bound and the oldest-first
@@ -192,7 +193,10 @@ write-back or release, and a write-back, reserved write-back or release goes
 only with a held line), the life of a write tracker (allocated only when
 unused, retired at most once, freed only after its retire, one B
 contribution per retire), against a home model that follows the home
-obligations, and commit order in the ordering table. The read ordering
+obligations, commit order in the ordering table, and the life of a read
+tracker (allocated only when unused, by the entry the allocation names, in
+exactly one of the free list, its head and use, freed at most once per
+allocation and only after its release). The read ordering
 point (a read reaches it only after every older write of its list has
 retired, and a relaxed read at once) is a bounded proof at depth 7, with a
 depth-12 run outside CI.
@@ -353,7 +357,8 @@ reading, or a point that is not met. No test of `make test` fails and
   does not reach a write tracker allocated again, because induction with our
   helper assertions did not finish and each bounded step past 6 takes
   minutes. The depth-12 run (`make formal-deep-readorder`) has not been run
-  to completion. The life of a read tracker is checked in simulation only.
+  to completion. The read tracker proof shows that a read tracker is freed
+  at most once, not that it is freed at all.
   The ownership proof shows that a write tracker retires at most once and is
   freed only after its retire, not that it retires at all, and it does not
   prove that each line of a burst has its own tracker. The port proof
