@@ -1849,7 +1849,7 @@ commit          pass    unbounded   58 s
 order           pass    unbounded   363 s
 bresp           pass    unbounded   15 s
 rbeat           pass    unbounded   61 s
-owner           pass    unbounded   132 s
+owner           pass    unbounded   104 s
 readorder       pass    depth 7     182 s
 read            pass    unbounded   8 s
 ==============  ======  ==========  ======
@@ -1858,7 +1858,7 @@ All 21 planted faults were caught, each by the assertion named in its row,
 F01 to F15 in 3 s to 29 s and the six faults of the owner proof in 123 s
 to 155 s. The owner row and its faults F16 to F21 were run again with
 ``make formal-proof-owner`` and ``make formal-fault-<id>`` alone after the
-write tracker began to register the fabric answers. The proof took 132 s and
+write tracker began to register the fabric answers. The proof took 104 s and
 the six faults were caught in 67 s to 128 s. F17 now also fails the helper
 ``owned_is_granted_or_pending``. The order and readorder rows and faults
 F08 and F40 to F42 come from a later run of ``make formal-proof-order``,

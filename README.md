@@ -177,7 +177,7 @@ handshake of the test.
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass with all 21 planted faults caught in the last full run; order (now unbounded) and the new readorder pass, and F08 and F40 to F42 are caught, in their own targets | `make formal`, `make formal-proof-order`, `make formal-proof-readorder`, `make formal-fault-<id>` |
-| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 132 s, faults F16 to F21 caught | `make formal-proof-owner` |
+| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 104 s, faults F16 to F21 caught | `make formal-proof-owner` |
 | Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
