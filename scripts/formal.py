@@ -13,7 +13,7 @@ PROOFS = "dv/formal/proofs.tsv"
 FAULTS = "dv/formal/faults.tsv"
 KNOWN = "dv/known_issues.list"
 OUT = "build/formal"
-TOOLS = ["sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2"]
+TOOLS = ["sby", "yosys", "yosys-smtbmc", "yosys-abc", "yices-smt2", "bitwuzla"]
 COPY_DIRS = ["rtl", "dv/assert", "dv/formal"]
 
 

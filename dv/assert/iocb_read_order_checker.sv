@@ -24,6 +24,7 @@ module iocb_read_order_checker #(
     rt_alloc_valid,
     rt_alloc_index,
     rt_alloc_relaxed,
+    rt_alloc_order_point,
     rt_order_point
 );
 
@@ -53,6 +54,7 @@ module iocb_read_order_checker #(
   input logic rt_alloc_valid;
   input logic [RT_INDEX_WIDTH-1:0] rt_alloc_index;
   input logic rt_alloc_relaxed;
+  input logic rt_alloc_order_point;
   input logic [READ_TRACKERS-1:0] rt_order_point;
 
   function automatic logic stamp_older(input logic [IOCB_STAMP_WIDTH-1:0] first,
@@ -144,6 +146,30 @@ module iocb_read_order_checker #(
     end
   end
 
+  // ALLOCATION BITS
+  // The read entry shows a read from the second cycle after its rt_alloc,
+  // and the read tracker keeps rt_alloc_order_point until then. A retire
+  // shows on the entries one cycle later than in the record.
+  logic alloc_last_valid;
+  logic [RT_INDEX_WIDTH-1:0] alloc_last_index;
+  logic alloc_last_point;
+  logic [WRITE_TRACKERS-1:0] retired_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_last_valid <= 1'b0;
+      retired_last <= '0;
+    end else begin
+      alloc_last_valid <= rt_alloc_valid;
+      retired_last <= retire_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_last_index <= rt_alloc_index;
+    alloc_last_point <= rt_alloc_order_point;
+  end
+
   // READ TRACKERS
   logic [READ_TRACKERS-1:0] active;
   logic [READ_TRACKERS-1:0] relaxed;
@@ -156,11 +182,18 @@ module iocb_read_order_checker #(
       logic alloc_here;
       logic [WRITE_TRACKERS-1:0] waits_on;
       logic [WRITE_TRACKERS-1:0] blocking;
+      logic [WRITE_TRACKERS-1:0] blocking_shown;
+      logic allocated_last;
+      logic order_point;
 
       assign alloc_here = rt_alloc_valid && rt_alloc_index == INDEX;
+      assign allocated_last = alloc_last_valid && alloc_last_index == INDEX;
+      assign order_point = alloc_here ? rt_alloc_order_point :
+          allocated_last ? alloc_last_point : rt_order_point[read];
       assign waits_on = alloc_here ? (rt_alloc_relaxed ? '0 : link_waits_on) :
           waits_on_flat[read*WRITE_TRACKERS+:WRITE_TRACKERS];
       assign blocking = waits_on & live;
+      assign blocking_shown = waits_on & (live | (retired_last & ~alloc_onehot));
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -190,16 +223,16 @@ module iocb_read_order_checker #(
       // A write retired in the cycle before shows as committed, and one
       // retired in this cycle does not.
       order_point_after_writes :
-      assert property (@(posedge clk) disable iff (!rst_n) !(rt_order_point[read] && blocking != '0))
+      assert property (@(posedge clk) disable iff (!rst_n) !(order_point && blocking != '0))
       else $error("%m: read tracker %0d at its ordering point before its writes %b committed",
                   read, blocking);
       relaxed_at_once :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(alloc_here && rt_alloc_relaxed && !rt_order_point[read]))
+          !(alloc_here && rt_alloc_relaxed && !rt_alloc_order_point))
       else $error("%m: relaxed read tracker %0d not at its ordering point when allocated", read);
       order_point_when_clear :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !((alloc_here || active[read]) && blocking == '0 && !rt_order_point[read]))
+          !((alloc_here || active[read]) && blocking_shown == '0 && !order_point))
       else $error("%m: read tracker %0d not at its ordering point after its writes committed", read);
     end
   endgenerate
@@ -232,5 +265,6 @@ bind iocb_order_table iocb_read_order_checker #(
     .rt_alloc_valid(rt_alloc_valid),
     .rt_alloc_index(rt_alloc_index),
     .rt_alloc_relaxed(rt_alloc_relaxed),
+    .rt_alloc_order_point(rt_alloc_order_point),
     .rt_order_point(rt_order_point)
 );

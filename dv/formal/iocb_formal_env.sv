@@ -148,7 +148,10 @@ module iocb_order_table_env #(
     wt_retire_valid,
     wt_retire_index,
     wt_free_valid,
-    wt_free_index
+    wt_free_index,
+    wt_may_commit,
+    wt_chain_valid,
+    wt_chain_index_flat
 );
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
@@ -161,6 +164,9 @@ module iocb_order_table_env #(
   input wire [WT_INDEX_WIDTH-1:0] wt_retire_index;
   input wire wt_free_valid;
   input wire [WT_INDEX_WIDTH-1:0] wt_free_index;
+  input wire [WRITE_TRACKERS-1:0] wt_may_commit;
+  input wire [WRITE_TRACKERS-1:0] wt_chain_valid;
+  input wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
 
   reg [WRITE_TRACKERS-1:0] live;
   reg [WRITE_TRACKERS-1:0] retired;
@@ -168,6 +174,8 @@ module iocb_order_table_env #(
   reg [WRITE_TRACKERS-1:0] allocated_prev;
   wire [WRITE_TRACKERS-1:0] alloc_onehot;
   wire [WRITE_TRACKERS-1:0] retire_onehot;
+  reg chain_valid_reg;
+  reg [WT_INDEX_WIDTH-1:0] chain_index_reg;
 
   assign alloc_onehot = {{(WRITE_TRACKERS - 1) {1'b0}}, wt_alloc_valid} << wt_alloc_index;
   assign retire_onehot = {{(WRITE_TRACKERS - 1) {1'b0}}, wt_retire_valid} << wt_retire_index;
@@ -186,11 +194,28 @@ module iocb_order_table_env #(
     end
   end
 
+  // CHAIN OF THE LAST RETIRE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chain_valid_reg <= 1'b0;
+    end else begin
+      chain_valid_reg <= wt_retire_valid && wt_chain_valid[wt_retire_index];
+    end
+    chain_index_reg <= wt_chain_index_flat[wt_retire_index*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  end
+
   retire_live :
   assume property (@(posedge clk) !(wt_retire_valid && !live[wt_retire_index]));
   retire_not_young :
   assume property (@(posedge clk) !(wt_retire_valid && (allocated[wt_retire_index] ||
       allocated_prev[wt_retire_index])));
+  // The write tracker commits a write that may commit, or the chain successor
+  // of the write it committed in the cycle before. The read ordering proof
+  // drops this assumption and retires any live write.
+  retire_eligible :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      !(wt_retire_valid && !wt_may_commit[wt_retire_index] &&
+        !(chain_valid_reg && chain_index_reg == wt_retire_index)));
   free_unused :
   assume property (@(posedge clk) !(wt_free_valid && (live[wt_free_index] || retired[wt_free_index] ||
       retire_onehot[wt_free_index])));

@@ -29,7 +29,11 @@ module iocb_order_lists_checker #(
     wt_tag_flat,
     unlink_valid,
     unlink_index,
-    unlink_onehot
+    unlink_onehot,
+    link_write_live,
+    link_write_index,
+    link_pred_valid,
+    link_pred_index
 );
 
   `include "iocb_defs.vh"
@@ -63,6 +67,10 @@ module iocb_order_lists_checker #(
   input wire unlink_valid;
   input wire [WT_INDEX_WIDTH-1:0] unlink_index;
   input wire [WRITE_TRACKERS-1:0] unlink_onehot;
+  input wire link_write_live;
+  input wire [WT_INDEX_WIDTH-1:0] link_write_index;
+  input wire [LISTS-1:0] link_pred_valid;
+  input wire [LISTS*WT_INDEX_WIDTH-1:0] link_pred_index;
 
   // LINK WINDOW
   // A write spends LINK_DELAY cycles in the link stage after its wt_alloc.
@@ -120,6 +128,38 @@ module iocb_order_lists_checker #(
   genvar other;
   genvar third;
   genvar list;
+
+  // LINK STAGE
+  // The write in the link stage goes behind the youngest row of its list
+  // that stays, so the hit registers and bypasses must name that row.
+  generate
+    for (list = LIST_ID; list <= LIST_TAG; list = list + 1) begin : g_link
+      wire [WRITE_TRACKERS-1:0] candidates;
+      wire [WT_INDEX_WIDTH-1:0] pred;
+
+      assign pred = link_pred_index[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+
+      for (row = 0; row < WRITE_TRACKERS; row = row + 1) begin : g_row
+        assign candidates[row] = entry_live[row] && !unlink_onehot[row] &&
+            shadow_id_flat[row*ID_WIDTH+:ID_WIDTH] ==
+            shadow_id_flat[link_write_index*ID_WIDTH+:ID_WIDTH] &&
+            (list == LIST_ID ||
+             shadow_tag_flat[row*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] ==
+             shadow_tag_flat[link_write_index*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]);
+      end
+
+      link_pred_found :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(link_write_live && link_pred_valid[list] != |candidates));
+      link_pred_youngest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(link_write_live && link_pred_valid[list] &&
+            !(candidates[pred] &&
+              (candidates & ~shadow_older_flat[pred*WRITE_TRACKERS+:WRITE_TRACKERS] &
+               ~({{(WRITE_TRACKERS - 1) {1'b0}}, 1'b1} << pred)) == {WRITE_TRACKERS{1'b0}})));
+    end
+  endgenerate
+
 
   generate
     for (row = 0; row < WRITE_TRACKERS; row = row + 1) begin : g_row
@@ -278,5 +318,114 @@ module iocb_order_env_record_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) env_allocated == record_linking);
   env_retired_matches :
   assert property (@(posedge clk) disable iff (!rst_n) env_retired == unlink_onehot);
+
+endmodule
+
+// Registered eligibility of one write entry against the entry's own state.
+module iocb_order_entry_checker #(
+    parameter WRITE_TRACKERS = 4
+) (
+    clk,
+    rst_n,
+    live_reg,
+    ido_reg,
+    relaxed_reg,
+    pred_valid_reg,
+    succ_valid_reg,
+    succ_index_reg,
+    succ_chainable_reg,
+    may_commit_reg,
+    chain_valid_reg,
+    chain_index_reg
+);
+
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam LISTS = 3;
+  localparam LIST_ID = 0;
+  localparam LIST_TAG = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire live_reg;
+  input wire ido_reg;
+  input wire relaxed_reg;
+  input wire [LISTS-1:0] pred_valid_reg;
+  input wire [LISTS-1:0] succ_valid_reg;
+  input wire [LISTS*WT_INDEX_WIDTH-1:0] succ_index_reg;
+  input wire [LISTS-1:0] succ_chainable_reg;
+  input wire may_commit_reg;
+  input wire chain_valid_reg;
+  input wire [WT_INDEX_WIDTH-1:0] chain_index_reg;
+
+  wire waits;
+  wire id_chain;
+  wire tag_chain;
+  wire [WT_INDEX_WIDTH-1:0] chain_index;
+
+  assign waits = ido_reg ? pred_valid_reg[LIST_TAG] : pred_valid_reg[LIST_ID];
+  assign id_chain = live_reg && succ_valid_reg[LIST_ID] && succ_chainable_reg[LIST_ID] &&
+      (!pred_valid_reg[LIST_ID] || (!ido_reg && !relaxed_reg));
+  assign tag_chain = live_reg && succ_valid_reg[LIST_TAG] && succ_chainable_reg[LIST_TAG] &&
+      (!pred_valid_reg[LIST_TAG] || (ido_reg && !relaxed_reg));
+  assign chain_index = id_chain ? succ_index_reg[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+      succ_index_reg[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+
+  commit_from_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(may_commit_reg && !(live_reg && (relaxed_reg || !waits))));
+  chain_from_state :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_valid_reg == (id_chain || tag_chain));
+  chain_index_from_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(chain_valid_reg && chain_index_reg != chain_index));
+
+endmodule
+
+// Copies that the table keeps of one register, and the key copies against
+// the line registers of the proof top.
+module iocb_order_copy_checker #(
+    parameter ID_WIDTH = 2,
+    parameter WRITE_TRACKERS = 4,
+    parameter LINE_ADDR_WIDTH = 42
+) (
+    clk,
+    rst_n,
+    unlink_valid,
+    unlink_index,
+    unlink_group_valid,
+    unlink_group_index,
+    wline_id,
+    wline_tag,
+    wline_line,
+    wkey_id,
+    wkey_tag,
+    wkey_line
+);
+
+  `include "iocb_defs.vh"
+
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+
+  input wire clk;
+  input wire rst_n;
+  input wire unlink_valid;
+  input wire [WT_INDEX_WIDTH-1:0] unlink_index;
+  input wire unlink_group_valid;
+  input wire [WT_INDEX_WIDTH-1:0] unlink_group_index;
+  input wire [ID_WIDTH-1:0] wline_id;
+  input wire [IOCB_TAG_WIDTH-1:0] wline_tag;
+  input wire [LINE_ADDR_WIDTH-1:0] wline_line;
+  input wire [ID_WIDTH-1:0] wkey_id;
+  input wire [IOCB_TAG_WIDTH-1:0] wkey_tag;
+  input wire [LINE_ADDR_WIDTH-1:0] wkey_line;
+
+  unlink_copy_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) unlink_group_valid == unlink_valid);
+  unlink_copy_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(unlink_valid && unlink_group_index != unlink_index));
+  wkey_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wkey_id == wline_id && wkey_tag == wline_tag && wkey_line == wline_line);
 
 endmodule

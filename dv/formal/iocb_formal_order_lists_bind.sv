@@ -35,7 +35,11 @@ bind iocb_order_table iocb_order_lists_checker #(
     .wt_tag_flat(wt_tag_flat),
     .unlink_valid(unlink_valid_reg),
     .unlink_index(unlink_index_reg),
-    .unlink_onehot(unlink_onehot_reg)
+    .unlink_onehot(unlink_onehot_reg),
+    .link_write_live(link_write_live),
+    .link_write_index(link_write_index_reg),
+    .link_pred_valid(link_pred_valid),
+    .link_pred_index(link_pred_index)
 );
 
 bind iocb_formal_order_table iocb_order_env_record_checker #(
@@ -49,4 +53,40 @@ bind iocb_formal_order_table iocb_order_env_record_checker #(
     .record_live(u_order_table.u_commit_order_checker.live),
     .record_linking(u_order_table.u_order_lists_checker.linking),
     .unlink_onehot(u_order_table.unlink_onehot_reg)
+);
+
+bind iocb_order_table_write_entry iocb_order_entry_checker #(
+    .WRITE_TRACKERS(WRITE_TRACKERS)
+) u_order_entry_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .live_reg(live_reg),
+    .ido_reg(ido_reg),
+    .relaxed_reg(relaxed_reg),
+    .pred_valid_reg(pred_valid_reg),
+    .succ_valid_reg(succ_valid_reg),
+    .succ_index_reg(succ_index_reg),
+    .succ_chainable_reg(succ_chainable_reg),
+    .may_commit_reg(may_commit_reg),
+    .chain_valid_reg(chain_valid_reg),
+    .chain_index_reg(chain_index_reg)
+);
+
+bind iocb_formal_order_table iocb_order_copy_checker #(
+    .ID_WIDTH(ID_WIDTH),
+    .WRITE_TRACKERS(WRITE_TRACKERS),
+    .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH)
+) u_order_copy_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .unlink_valid(u_order_table.unlink_valid_reg),
+    .unlink_index(u_order_table.unlink_index_reg),
+    .unlink_group_valid(u_order_table.unlink_group_valid_reg[0]),
+    .unlink_group_index(u_order_table.unlink_group_index_reg[WT_INDEX_WIDTH-1:0]),
+    .wline_id(s_wline_id),
+    .wline_tag(s_wline_tag),
+    .wline_line(s_wline_line),
+    .wkey_id(u_order_table.wkey_id_reg[ID_WIDTH-1:0]),
+    .wkey_tag(u_order_table.wkey_tag_reg[IOCB_TAG_WIDTH-1:0]),
+    .wkey_line(u_order_table.wkey_line_reg[LINE_ADDR_WIDTH-1:0])
 );

@@ -8,5 +8,8 @@ bind iocb_formal_order_table iocb_order_table_env #(
     .wt_retire_valid(wt_retire_valid),
     .wt_retire_index(wt_retire_index),
     .wt_free_valid(wt_free_valid),
-    .wt_free_index(wt_free_index)
+    .wt_free_index(wt_free_index),
+    .wt_may_commit(wt_may_commit),
+    .wt_chain_valid(wt_chain_valid),
+    .wt_chain_index_flat(wt_chain_index_flat)
 );

@@ -1,8 +1,8 @@
 [tasks]
 order commit_files
 order_bmc commit_files aig
-readorder read_files aig
-readorder_deep read_files aig
+readorder read_files
+readorder_deep read_files
 
 [options]
 order: mode prove
@@ -19,14 +19,15 @@ readorder_deep: timeout 14400
 [engines]
 order: smtbmc yices
 order_bmc: abc bmc3
-readorder: abc bmc3
-readorder_deep: abc bmc3
+readorder: smtbmc bitwuzla
+readorder_deep: smtbmc bitwuzla
 
 [script]
-commit_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_commit_order_checker.sv iocb_formal_order_lists.sv iocb_formal_order_table_bind.sv iocb_formal_order_lists_bind.sv
-read_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_read_order_checker.sv iocb_formal_order_table_bind.sv
+commit_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_order_table_reads.v iocb_commit_order_checker.sv iocb_formal_order_lists.sv iocb_formal_order_table_bind.sv iocb_formal_order_lists_bind.sv
+read_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_order_table_reads.v iocb_read_order_checker.sv iocb_formal_order_table_bind.sv
 prep -top iocb_formal_order_table
 read_files: chformal -assert -remove c:*order_point_when_clear*
+read_files: chformal -assume -remove c:*retire_eligible*
 aig: flatten
 aig: techmap t:$shiftx
 aig: setundef -anyseq
@@ -37,6 +38,7 @@ aig: setundef -anyseq
 ../../rtl/iocb_order_table_write_entry.v
 ../../rtl/iocb_order_table_read_entry.v
 ../../rtl/iocb_order_table_rows.v
+../../rtl/iocb_order_table_reads.v
 ../assert/iocb_commit_order_checker.sv
 ../assert/iocb_read_order_checker.sv
 iocb_formal_order_table.sv
