@@ -1353,16 +1353,21 @@ the same way.
      - smtbmc yices, k-induction, unbounded
    * - order
      - ``iocb_order_table``
-     - a write without relaxed ordering may commit, or follow a committing
-       write on its chain, only when no write allocated before it on its
-       list is still live (``iocb_commit_order_checker``)
+     - a write without relaxed ordering may commit only when no write
+       allocated before it on its list is still live, and a write that
+       retires names a chain successor only when it is that successor's one
+       live older write of the list or there is none
+       (``iocb_commit_order_checker``)
      - smtbmc yices, k-induction at depth 3, unbounded
    * - readorder
      - ``iocb_order_table``
      - a read tracker is at its ordering point only when every write of its
        list accepted before its AR has retired, a relaxed read or atomic is
-       at it in its ``rt_alloc`` cycle (``iocb_read_order_checker``)
-     - abc bmc3, bounded, depth 7 (depth 12 in ``make formal-deep-readorder``)
+       at it in its ``rt_alloc`` cycle (``iocb_read_order_checker``). The
+       ordering point is ``rt_alloc_order_point`` in the allocation cycle and
+       the cycle after it, and ``rt_order_point`` from then on
+     - smtbmc bitwuzla, bounded, depth 8 (depth 12 in
+       ``make formal-deep-readorder``)
    * - bresp
      - ``iocb_resp_rob_bresp``
      - B answers only an accepted burst of its ID, each burst once, only
@@ -1422,6 +1427,18 @@ record of live writes and their order of allocation.
   its key has a successor.
 * The chain bit kept with a successor matches that successor's IDO and
   relaxed bits.
+* The registered eligibility agrees with the entry's own state. A set
+  ``wt_may_commit`` belongs to a linked write that is relaxed or has no
+  predecessor on the list it waits on, and the chain valid bit and index
+  are exactly those that the entry's successor, chain bit, predecessor,
+  IDO and relaxed bits give.
+* In the link stage, the predecessor that the hit registers, the bypass and
+  the step past the pending unlink give on the ID and ID-and-tag lists is
+  the youngest linked write of that key other than the one whose unlink is
+  pending, and there is one exactly when such a write exists.
+* The per-group copies of the pending unlink match ``unlink_valid_reg`` and
+  ``unlink_index_reg``, and the write key copies hold the fields of the
+  offered write line.
 * The proof environment's live, allocated and retired records match those
   of the checkers.
 
@@ -1443,17 +1460,23 @@ proof with ``chformal``, because it tripled the time per step.
 A k-induction run with helper assertions on the stamps and age bits of the
 linked writes and on the wait pointers of the read trackers and of the read
 in the link stage did not finish its induction step within 10 minutes at
-depth 3, with yices or boolector, so we keep a bounded proof. With abc bmc3
-a step past 6 takes minutes and grows quickly. Depth 7 (steps 0 to 6)
-covers reads allocated from step 2 behind writes allocated from step 1, the
-retire of a write that a read waits on from step 4, the step past its
-pending unlink in the next cycle and the ordering point after it. A write
-tracker can be allocated again at step 6 at the earliest, so the proof does
-not reach a read that waits on such a write. ``make formal-deep-readorder``
-runs the same checker to depth 12, which covers every write tracker
-allocated, retired and allocated again at the earliest the environment
-allows, with a read allocated after it. That run is outside CI and has not
-been run to completion (see Results).
+depth 3, with yices or boolector, so we keep a bounded proof. On the
+registered allocation pipeline, abc bmc3 spent 290 s on step 5 alone and
+boolector over a minute on step 6, while smtbmc with bitwuzla finishes
+depth 7 in about 90 s and depth 8 in about 260 s, so both read ordering
+tasks use bitwuzla. The proof top loads its line registers in the reset
+cycle, so lines transfer from step 1. Depth 8 (steps 0 to 7) covers reads
+that reach ``rt_alloc`` from step 2 behind writes allocated from step 1,
+the retire of a write from step 4, the step of a written read entry past
+the pending unlink and the registered ordering point after it. F44 first
+fails at step 7, which is why we raised the depth from 7. A write tracker
+can be allocated again at step 6 at the earliest, so the proof does not
+reach the ordering point of a read that waits on such a write. ``make
+formal-deep-readorder`` runs the same checker to depth 12, which covers
+every write tracker allocated, retired and allocated again at the earliest
+the environment allows, with a read taken together with it whose ordering
+point shows at step 11. That run is outside CI and has not been run to
+completion (see Results).
 
 The planted faults of the read ordering proof run the deep task, which stops
 at the first failing step.
@@ -1570,26 +1593,33 @@ assumptions of the port proof encode H1 and H9 only.
   releasable write and holds only a holdable one, never both in one cycle,
   and holds a write at most once before its commit (``hold_once`` of the
   holds proof). A device write is never granted.
-* Ordering table proof. A write tracker retires once per allocation and not
-  within two cycles of its allocation (a retire always follows an answer
-  from the fabric, several cycles later), and comes back to the free list no
-  earlier than two cycles after its retire. Tags take four values, which is
-  enough for every pattern of equal and different tags among four
-  trackers, because the table only compares them.
+* Ordering table proof. The proof top offers each line from a line register
+  and drives the key ports from the inputs that the register takes at the
+  next edge, as the splitters do, so the key copies always hold the offered
+  line. A write tracker retires once per allocation and not within two
+  cycles of its allocation (a retire always follows an answer from the
+  fabric, several cycles later), and comes back to the free list no earlier
+  than two cycles after its retire. In the commit order proof a write
+  retires only while ``wt_may_commit`` is set or as the chain successor of
+  the write retired in the cycle before (``retire_eligible``), because the
+  write tracker commits nothing else. The read ordering proof removes this
+  assumption with ``chformal`` and retires any live write. Tags take four
+  values, which is enough for every pattern of equal and different tags
+  among four trackers, because the table only compares them.
 * Ordering table proof, stamps. The read frontier starts at any value and
-  moves up by at most one per cycle. A read line carries a stamp from the
-  frontier to three above it, and a write line a stamp from two below the
-  frontier to three above it, each channel in stamp order. This holds at the
-  ports because the front end holds at most four AR bursts that have not
-  handed over all of their lines (active, two queued, input), an AW carries
-  the number of the last AR accepted before it and is raised to one below
-  the frontier while it waits (one cycle after the frontier moves), and each
-  channel hands over its lines in order of acceptance.
-  ``iocb_stamp_window_checker`` asserts the same rules at ``iocb_top`` in
-  every top-level test, and ``top_random_small``, ``top_random_mid``,
-  ``top_smoke_small`` and the six ``top_sweep_*_small`` tests pass with
-  them. It is not bound in the ordering table's
-  unit tests, whose stimulus moves the frontier by several ARs at once.
+  moves up by at most one per cycle. A read line in its line register
+  carries a stamp from the frontier to three above it, and a write line a
+  stamp from two below the frontier to three above it, each channel in stamp
+  order. This holds at the ports because the front end holds at most four AR
+  bursts that have not handed over all of their lines (active, two queued,
+  input), an AW carries the number of the last AR accepted before it and is
+  raised to one below the frontier while it waits (one cycle after the
+  frontier moves), and each channel hands over its lines in order of
+  acceptance. ``iocb_stamp_window_checker`` asserts the same rules at
+  ``iocb_top`` in every top-level test, and ``top_random_small``,
+  ``top_random_mid``, ``top_smoke_small`` and the six ``top_sweep_*_small``
+  tests pass with them. It is not bound in the ordering table's unit tests,
+  whose stimulus moves the frontier by several ARs at once.
 * B proof. Each line of an accepted burst reports its done once, and the
   done of a barrier is counted as its single line.
 * R beat proof. A burst index is started again only after every R beat of
@@ -1624,6 +1654,12 @@ Planted faults
 a copy of the tree, and its row passes only if its proof then fails on an
 assertion. A fault whose proof still passes, or ends undecided, fails
 ``make formal``.
+
+F43 to F45 replace F08, F41 and F42, whose lines left the RTL with the
+registered allocation pipeline of the ordering table. Each makes the same
+change on the line that now holds the rule: the wait list of
+``may_commit_reg`` (F43), the unlink compare of the read entry's wait
+pointer (F44) and the relaxed bit loaded at allocation (F45).
 
 .. list-table::
    :header-rows: 1
@@ -1661,10 +1697,6 @@ assertion. A fault whose proof still passes, or ends undecided, fails
      - commit
      - the registered pick is never valid
      - ``commits_in_time``
-   * - F08
-     - order
-     - a write without IDO waits on its ID-and-tag list
-     - ``commit_in_list_order``
    * - F09
      - bresp
      - every burst heads its ID
@@ -1722,13 +1754,17 @@ assertion. A fault whose proof still passes, or ends undecided, fails
      - order
      - the predecessor of a leaving tail does not become the tail
      - ``tail_last`` (a helper)
-   * - F41
+   * - F43
+     - order
+     - a write without IDO waits on its ID-and-tag list
+     - ``commit_in_list_order``
+   * - F44
      - readorder
      - a read steps its wait pointer on every unlink
      - ``order_point_after_writes``
-   * - F42
+   * - F45
      - readorder
-     - every read counts as relaxed after its allocation cycle
+     - every read counts as relaxed once its entry is written
      - ``order_point_after_writes``
 
 Results
@@ -1746,23 +1782,32 @@ credits         pass    unbounded   9 s
 snoops          pass    unbounded   134 s
 holds           pass    unbounded   18 s
 commit          pass    unbounded   58 s
-order           pass    unbounded   363 s
+order           pass    unbounded   126 s
 bresp           pass    unbounded   15 s
 rbeat           pass    unbounded   61 s
 owner           pass    unbounded   210 s
-readorder       pass    depth 7     182 s
+readorder       pass    depth 8     264 s
 ==============  ======  ==========  ======
 
-All 21 planted faults were caught, each by the assertion named in its row,
-F01 to F15 in 3 s to 29 s and the six faults of the owner proof in 123 s
-to 155 s. The order and readorder rows and faults F08 and F40 to F42 come
-from a later run of ``make formal-proof-order``,
-``make formal-proof-readorder`` and ``make formal-fault-<id>`` alone, on the
-same loaded machine. The two proofs took 136 s and 93 s of processor time,
-and the four faults were caught in 29 s to 73 s of wall time (8 s to 27 s
-of processor time). ``make formal-deep-readorder`` was started and stopped
-before completion. Steps 0 to 6 took 100 s and step 7 had not finished
-after a further 9 minutes, so we expect the run to take hours.
+All 21 planted faults of that run were caught, each by the assertion named
+in its row, F01 to F15 in 3 s to 29 s and the six faults of the owner proof
+in 123 s to 155 s.
+
+The order and readorder rows come from a later run on the registered
+allocation pipeline of the ordering table, with ``make formal-proof-order``,
+``make formal-proof-readorder`` and ``make formal-fault-<id>`` for F40 and
+F43 to F45 run alone on the same kind of loaded machine. All four faults
+were caught by the assertions named in their rows: F40 in 47 s, F43 in 24 s
+(the helper ``commit_from_state`` failed with it), F44 in 59 s at step 7 and
+F45 in 13 s. ``make formal-deep-readorder`` has not been run on this table.
+Before the port, the depth-12 run on the previous table was stopped after
+step 7 had run for 9 minutes, so we expect it to take hours.
+
+We also ran ``top_smoke_small``, ``top_random_small`` and
+``top_random_mid`` with the updated read order checker, and all three pass.
+With the previous checker ``top_smoke_small`` failed on
+``order_point_when_clear``, because it expected ``rt_order_point`` to show a
+retire one cycle after it.
 
 ``iocb_ownership_checker`` is bound in every test that builds the write
 tracker, and ``iocb_ownership_sva`` states the same rules as implications
@@ -1870,8 +1915,8 @@ Not covered yet
   replaced it. The line of M27 went when INT_STATUS began to follow the write
   tracker counts, and M33 replaced it. The line of M11 went when snoops could
   park together on one write, and M34 replaced it.
-* The read ordering point is proved only to depth 7, which does not reach a
-  write tracker allocated again, and the life of a read tracker is only
+* The read ordering point is proved only to depth 8, which does not reach
+  the ordering point of a read behind a write tracker allocated again, and the life of a read tracker is only
   simulated. The owner proof shows that a write
   tracker retires at most once and only after its allocation, not that
   every allocated tracker retires, and it does not show that every line of

@@ -10,7 +10,7 @@ order: depth 3
 order_bmc: mode bmc
 order_bmc: depth 12
 readorder: mode bmc
-readorder: depth 7
+readorder: depth 8
 readorder_deep: mode bmc
 readorder_deep: depth 12
 timeout 600

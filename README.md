@@ -75,7 +75,7 @@ tiling. The top module is `iocb_top`. Software sees the block through
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
-yices, Python 3, and rumur for the protocol models. Synthesis and layout use
+yices and bitwuzla, Python 3, and rumur for the protocol models. Synthesis and layout use
 the OpenROAD flow scripts for ASAP7, and the check from X uses Icarus
 Verilog. The test command is
 
@@ -176,7 +176,7 @@ handshake of the test.
 | RTL branch points hit | at least 90% | 99.2% (776 of 782) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass with all 21 planted faults caught in the last full run; order (now unbounded) and the new readorder pass, and F08 and F40 to F42 are caught, in their own targets | `make formal`, `make formal-proof-order`, `make formal-proof-readorder`, `make formal-fault-<id>` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass with all 21 planted faults caught in the last full run; on the registered allocation pipeline of the ordering table, order (unbounded, 126 s) and readorder (depth 8, 264 s) pass and F40 and F43 to F45 are caught, in their own targets | `make formal`, `make formal-proof-order`, `make formal-proof-readorder`, `make formal-fault-<id>` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 210 s, faults F16 to F21 caught | `make formal-proof-owner` |
 
 The proofs and their reach are in the test plan. Credit counters, snoop
@@ -194,8 +194,8 @@ unused, retired at most once, freed only after its retire, one B
 contribution per retire), against a home model that follows the home
 obligations, and commit order in the ordering table. The read ordering
 point (a read reaches it only after every older write of its list has
-retired, and a relaxed read at once) is a bounded proof at depth 7, with a
-depth-12 run outside CI.
+retired, and a relaxed read at once) is a bounded proof at depth 8, with a
+depth-12 run outside CI that has not been run to completion.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
@@ -311,10 +311,10 @@ reading, or a point that is not met. No test of `make test` fails and
   of the eleven units. Five other files have 580 to 770 lines, but none has
   more than about 380 lines of statements and instances once its port list
   and declarations are left out, so they are not split further.
-- Formal reach. The read ordering proof is bounded at depth 7 in CI, which
-  does not reach a write tracker allocated again, because induction with our
-  helper assertions did not finish and each bounded step past 6 takes
-  minutes. The depth-12 run (`make formal-deep-readorder`) has not been run
+- Formal reach. The read ordering proof is bounded at depth 8 in CI, which
+  does not reach the ordering point of a read behind a write tracker
+  allocated again, because induction with our helper assertions did not
+  finish and each bounded step past 7 takes minutes. The depth-12 run (`make formal-deep-readorder`) has not been run
   to completion. The life of a read tracker is checked in simulation only.
   The ownership proof shows that a write tracker retires at most once and is
   freed only after its retire, not that it retires at all, and it does not
