@@ -1803,8 +1803,10 @@ F45 in 13 s. ``make formal-deep-readorder`` has not been run on this table.
 Before the port, the depth-12 run on the previous table was stopped after
 step 7 had run for 9 minutes, so we expect it to take hours.
 
-We also ran ``top_smoke_small``, ``top_random_small`` and
-``top_random_mid`` with the updated read order checker, and all three pass.
+We also ran ``top_smoke_small``, ``top_random_small``, ``top_random_mid``,
+``top_read_order_small``, ``order_table_directed_small``,
+``order_table_random_small`` and ``order_table_reset_small`` with the
+updated read order checker, and all of them pass.
 With the previous checker ``top_smoke_small`` failed on
 ``order_point_when_clear``, because it expected ``rt_order_point`` to show a
 retire one cycle after it.
