@@ -325,6 +325,8 @@ module iocb_read_tracker #(
   reg [ALLOC_GROUPS-1:0] alloc_nosnoop_reg;
   reg [ALLOC_GROUPS-1:0] alloc_sent_reg;
   reg [ALLOC_GROUPS-1:0] alloc_passed_reg;
+  reg [ALLOC_GROUPS*ID_WIDTH-1:0] alloc_id_reg;
+  reg [ALLOC_GROUPS*IOCB_TAG_WIDTH-1:0] alloc_tag_reg;
 
   genvar group;
   generate
@@ -347,6 +349,8 @@ module iocb_read_tracker #(
           alloc_nosnoop_reg[group] <= rt_alloc_nosnoop;
           alloc_sent_reg[group] <= bypass_load;
           alloc_passed_reg[group] <= alloc_order_point;
+          alloc_id_reg[group*ID_WIDTH+:ID_WIDTH] <= rt_alloc_id;
+          alloc_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] <= rt_alloc_tag;
         end
       end
     end
@@ -424,8 +428,8 @@ module iocb_read_tracker #(
           .err_poison(err_poison[tracker]),
           .err_timeout(err_timeout[tracker]),
           .atomic_done(atomic_done[tracker]),
-          .alloc_id(rt_alloc_id),
-          .alloc_tag(rt_alloc_tag),
+          .alloc_id(alloc_id_reg[GROUP*ID_WIDTH+:ID_WIDTH]),
+          .alloc_tag(alloc_tag_reg[GROUP*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
           .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
           .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH])
       );
