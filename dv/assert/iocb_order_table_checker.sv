@@ -58,7 +58,10 @@ module iocb_order_table_checker #(
     link_write_live,
     link_write_index_reg,
     atomic_in_link,
-    read_link_valid
+    read_link_valid,
+    unlink_valid,
+    unlink_group_valid,
+    read_unlink_valid
 );
 
   `include "iocb_defs.vh"
@@ -67,6 +70,9 @@ module iocb_order_table_checker #(
   localparam INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam LISTS = 3;
+  localparam GROUP_ROWS = 16;
+  localparam WRITE_GROUPS = (WRITE_TRACKERS + GROUP_ROWS - 1) / GROUP_ROWS;
+  localparam READ_GROUPS = (READ_TRACKERS + GROUP_ROWS - 1) / GROUP_ROWS;
 
   input logic clk;
   input logic rst_n;
@@ -123,6 +129,9 @@ module iocb_order_table_checker #(
   input logic [INDEX_WIDTH-1:0] link_write_index_reg;
   input logic atomic_in_link;
   input logic read_link_valid;
+  input logic unlink_valid;
+  input logic [WRITE_GROUPS-1:0] unlink_group_valid;
+  input logic [READ_GROUPS-1:0] read_unlink_valid;
 
   // INPUT HANDSHAKES
   // A stalled write line may have its stamp raised to the read floor.
@@ -239,6 +248,13 @@ module iocb_order_table_checker #(
       ((wt_may_request | wt_may_commit | wt_chain_valid) & ~entry_live) == '0)
   else $error("%m: eligibility on an unlinked write tracker");
 
+  // REGISTER COPIES
+  unlink_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlink_group_valid == {WRITE_GROUPS{unlink_valid}} &&
+      read_unlink_valid == {READ_GROUPS{unlink_valid}})
+  else $error("%m: a group copy of the pending unlink differs from the unlink register");
+
   // LIST SHAPE
   genvar entry;
   genvar list;
@@ -346,5 +362,8 @@ bind iocb_order_table iocb_order_table_checker #(
     .link_write_live(link_write_live),
     .link_write_index_reg(link_write_index_reg),
     .atomic_in_link(atomic_in_link),
-    .read_link_valid(read_link_valid)
+    .read_link_valid(read_link_valid),
+    .unlink_valid(unlink_valid_reg),
+    .unlink_group_valid(unlink_group_valid_reg),
+    .read_unlink_valid(u_reads.unlink_valid_reg)
 );
