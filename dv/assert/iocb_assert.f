@@ -8,6 +8,7 @@ dv/assert/iocb_apb_regs_checker.sv
 dv/assert/iocb_error_unit_checker.sv
 dv/assert/iocb_maint_atomic_checker.sv
 dv/assert/iocb_order_table_checker.sv
+dv/assert/iocb_order_entry_checker.sv
 dv/assert/iocb_fabric_port_checker.sv
 dv/assert/iocb_write_tracker_checker.sv
 dv/assert/iocb_snoop_engine_checker.sv
