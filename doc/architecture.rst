@@ -1192,6 +1192,38 @@ the R list (``iocb_resp_rob_rlist``).
      - +104.8
      - 8 min
      - e133c3d
+   * - ``order_table``, registered allocation pipeline
+     - 348,500
+     - 31,413
+     - 0
+     - ``unlink_onehot_reg[63]`` to ``g_write_entry[0].u_entry/pred_aged_reg[0]``
+     - -3,972.5
+     - 47 min
+     - e9d993b
+   * - ``read_tracker``, registered allocation pipeline
+     - 213,455
+     - 28,793
+     - 18 x 128x64
+     - ``commit_line_reg[26]`` to ``g_tracker[0].u_entry/marked_reg``
+     - -88.8
+     - 35 min
+     - e9d993b
+   * - ``axi_front``, registered allocation pipeline
+     - 21,929
+     - 4,083
+     - 0
+     - ``u_ar_split/lines_left_reg[3]`` to the output ``m_wkey_stamp[10]``
+     - +363.7
+     - 18 min
+     - e9d993b
+   * - ``maint_atomic``, registered allocation pipeline
+     - 26,072
+     - 4,611
+     - 0
+     - ``wt_retire_index[3]`` to ``wt_go_index_reg[3]``
+     - +1,103.0
+     - 16 min
+     - e9d993b
 
 The fabric port's worst path counts the protocol errors of an inbound
 response, and its worst path into a flop of another kept module is +795.7 ps
@@ -1444,7 +1476,7 @@ Results
      - mid, 20%
      - 5839703
      - 12,198
-     - running, log in /work/runs/pnr/build/pnr/fabric_port/flow.log
+     - in detailed routing when this release was made (clock tree hold repaired with 1,928 buffers, 4,174 violations after the first routing pass)
      -
      -
      -
@@ -1468,7 +1500,7 @@ Results
      - mid, 40%, padding
      - a54ff43, earlier RTL
      - 21,450
-     - running, log in /work/wt/layout/build/pnr/resp_rob/flow.log
+     - in detailed routing when this release was made (1,098 hold endpoints repaired at the clock tree step)
      -
      -
      -

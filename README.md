@@ -225,9 +225,9 @@ end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
 | address map | mid, 40%, padding | 45de86b | 4,922 | 503.8 um2 | 0 | +171.4 ps | +247.0 ps | 0 | 16 min | `make pnr-addr_map` |
 | snoop engine | mid, 20% | earlier, 50 ps budget | 7,601 | 894.9 um2 | 0 | +408.4 ps | +10.2 ps (WC) | 0 | 62 min | `make pnr-snoop_engine` |
 | error unit | mid, 10% | earlier, 50 ps budget, 3,563 pins | stopped in its first detailed routing pass (3,052 violations) after about 80 min |  |  |  |  |  |  | `make pnr-error_unit` |
-| fabric port | mid, 20% | 5839703 | running, log in /work/runs/pnr/build/pnr/fabric_port/flow.log |  |  |  |  |  |  | `make pnr-fabric_port` |
+| fabric port | mid, 20% | 5839703 | in detailed routing when this release was made (clock tree hold repaired with 1,928 buffers, 4,174 violations after the first routing pass) |  |  |  |  |  |  | `make pnr-fabric_port` |
 | front end | mid, 40% | earlier, 50 ps budget | fails at the clock tree, hold repair at its buffer limit at -66.7 ps |  |  |  |  |  |  | `make pnr-axi_front` |
-| reorder unit | mid, 40%, padding | a54ff43, earlier RTL | running, log in /work/wt/layout/build/pnr/resp_rob/flow.log |  |  |  |  |  |  | `make pnr-resp_rob` |
+| reorder unit | mid, 40%, padding | a54ff43, earlier RTL | in detailed routing when this release was made (1,098 hold endpoints repaired at the clock tree step) |  |  |  |  |  |  | `make pnr-resp_rob` |
 | read tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-read_tracker` |
 | write tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-write_tracker` |
 | ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
@@ -269,52 +269,61 @@ own stimulus goals before now fill every tracker and retry on both lanes.
 ## Known issues
 
 Each line is a missing feature, a gap in the tests, a weakness found by
-reading, or a point that is not met. No test of `make test` fails and
-`dv/known_issues.list` lists no test.
+reading, or a point that is not met. The tests that fail are listed in
+`dv/known_issues.list` and reported as KNOWN by `make test`.
 
-- Timing. Both builds fall short of the 333 ps of setup slack we aim for
-  before placement, and the full build misses the clock. This was the second
-  attempt at the ordering table and the first at the other units, and the
-  figures stand as the best so far (table above).
-  - mid build: +225.9 ps, from the ordering table's link register into the
-    read tracker's ready flag, with the ordering table at +248.7 ps
-    (`make synth-mid`).
-  - full build: -4,907.4 ps (`make synth-full`). The worst paths run from
-    the AR splitter through the ordering table's decision to take a new line,
-    which compares it against every row in the cycle it is offered, into a
-    write entry (-4,907.4 ps) and back into the splitter as the line ready
-    (-4,022.5 ps). Registering that decision is the next step and was not
-    done. The write tracker's error counts (-1,747.2 ps), the read tracker's
-    atomic allocation (-1,677.5 ps), and the ordering table's pending unlink
-    into the snoop engine (-1,442.4 ps) and maintenance unit (-1,276.3 ps)
-    are also negative. The front end, maintenance unit, write tracker
-    and read tracker each meet the aim when synthesized alone at both builds
-    with their ports budgeted 600 ps (`make synth-unit-<build>-<unit>`), so
-    these are paths between units. The ordering table alone reached +265.0
-    ps at the mid build, and the full ordering table was not synthesized
-    alone. With the speed script at the full build, the fabric port
-    (+589.4 ps), snoop engine (+339.2 ps), address map (+402.0 ps) and APB
-    registers (+635.0 ps) meet the aim alone (`make synth-unit-full-<unit>`),
-    and so do the error unit with its own report fields (+1,048.5 ps) and
-    the maintenance unit (+1,135.2 ps). The write tracker with its own
-    report fields is at +104.8 ps alone, from `wt_may_commit` through the
-    commit pick.
-    The reorder unit alone was at +227.8 ps, in the round-robin mask of its R
-    start pick, which is now a prefix OR of the requests, and is at +394.7
-    ps with that change.
+- A read can wait for a write accepted after it, against the specification
+  (Read ordering point and replay, and the table of requests that meet).
+  `top_read_younger_grant_small` and `_mid` fail on it every time, and
+  `top_sweep_frontier_full` failed on it once with the home's random
+  latencies. An ID reads line X, then writes line Y and then line X. The
+  write of X asks for ownership while the read of X is still at the home,
+  the home grants it and then holds the read by H4 until the bridge writes X
+  back, and that write-back waits in stream order behind the write of Y. So
+  the read completes only after the home answers the write of Y. A fix in
+  the RTL would keep a write's ownership request back while an older read of
+  its line waits for its final data. It is not built.
+- Timing. The mid build meets the aim, with +385.4 ps before placement
+  (`make synth-mid`). The full build does not meet the clock: the ordering
+  table alone is at -3,972.5 ps with the ABC speed script
+  (`make synth-unit-full-order_table`). The registered allocation pipeline
+  of this release takes the table search out of the readies, registers the
+  keys, the frontier, the unlink and the free index where they enter the
+  table, and moves an atomic's read allocation to the link stage. The
+  worst path left runs from the registered unlink (`unlink_onehot_reg`)
+  through the row reduction that finds the leaving write's predecessor and
+  the link stage's step past the pending unlink, and then unbuffered into
+  every write entry, where one AO21 gate driving 128 entries takes 3.6 ns.
+  That value is a broadcast that does not start at a register. Registering
+  the leaving row's fields one cycle after the retire, before they reach the
+  rows, is the next step and was not done. The table's read link stage also
+  misses its 600 ps output budget on `rt_alloc_order_point` (-484.7 ps), and
+  its worst path inside is +52.4 ps. The other units meet the clock alone at
+  the full build (`make synth-unit-full-<unit>`): front end +363.7 ps,
+  maintenance unit +1,103.0 ps, fabric port +589.4 ps, snoop engine +339.2
+  ps, address map +402.0 ps, APB registers +635.0 ps, error unit +1,048.5
+  ps, reorder unit +394.7 ps, and the write tracker +104.8 ps, short of the
+  aim, from `wt_may_commit` at its 600 ps input budget through the commit
+  pick. The read tracker alone misses by 88.8 ps, because the line of the
+  bridge's own commit (`commit_line_reg`) is compared in every one of its
+  256 entries from one register; it needs a copy per group. The
+  whole full build (`make synth-full`) was not run on this RTL, so its last
+  figure, -4,907.4 ps, is that of the previous release.
   - The kept unit boundaries cost slack on paths between units, because ABC
     maps each kept module without the timing of its inputs. A flat run of an
     earlier mid RTL had 844 ps more worst slack than the hierarchical one,
     but it gives no figures by unit, and the full build has not been run
     flat.
-  - The full build is mapped with the ABC area script, because its speed
-    run was still in ABC after 53 minutes. The mid and small builds use the
-    speed script, and so does a unit synthesized alone at any build
+  - The whole full build is mapped with the ABC area script, because its
+    speed run was still in ABC after 53 minutes. The mid and small builds use
+    the speed script, and so does a unit synthesized alone at any build
     (`make synth-unit-<build>-<unit>`).
-  - An atomic's read allocation in the cycle of its transfer still runs from
-    the AW splitter through the ordering table into the read tracker's
-    entry state. Moving it to the link stage changes the read tracker's
-    ports and was not done.
+  - Yosys merges flops with the same inputs inside one module, so most
+    per-group copies of a register are merged back into one in synthesis.
+    In the full ordering table alone, 21 of the 96 bits of the eight
+    read frontier copies remain in the netlist. The copies need a keep
+    attribute or a module of their own per group, which was not done, and
+    the other copied registers were not counted.
 - Layout, so there is no release 1.0. Of the units at their size in `make
   pnr`, only the address map has been laid out clean on this release's RTL
   with the present config and SDC. The maintenance unit, the APB registers
