@@ -26,7 +26,10 @@ SIM_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial u
 # Test binaries are compiled without optimization. The larger unit testbenches
 # then compile in a quarter of the time, and every test still runs in seconds.
 SIM_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0
-TEST_TIMEOUT ?= 900
+# The wall-clock limit only guards against a stuck process, because every
+# test has its own cycle watchdog. top_stress_full took 15.6 minutes on a
+# loaded machine.
+TEST_TIMEOUT ?= 1800
 
 .PHONY: all lint elab test coverage model mutants synth formal gate pnr clean FORCE
 
