@@ -14,7 +14,7 @@ Environment
 Every test binary is built by Verilator with assertions and coverage on, and
 with ``--x-assign unique --x-initial unique``, so each seed starts from its own
 random initial state. A test passes when it exits with 0 and its last line
-starts with PASS. A crash, a missing PASS line or a run past 900 s is a
+starts with PASS. A crash, a missing PASS line or a run past 1,800 s is a
 failure. Seeds are fixed in the test list.
 
 Unit testbenches
@@ -1905,7 +1905,12 @@ allocation pipeline of the ordering table, with ``make formal-proof-order``,
 F43 to F45 run alone on the same kind of loaded machine. All four faults
 were caught by the assertions named in their rows: F40 in 47 s, F43 in 24 s
 (the helper ``commit_from_state`` failed with it), F44 in 59 s at step 7 and
-F45 in 13 s. ``make formal-deep-readorder`` has not been run on this table.
+F45 in 13 s. A run of ``make formal-deep-readorder`` on this table passed
+steps 0 to 7 in 18 minutes on a loaded machine and was stopped after step 8
+had run for more than 30 minutes, so depth 12 is not reached. The CI task
+of readorder took 1,128 s in a later run on a machine loaded with
+synthesis, layout and other proofs, so its time-out is 30 minutes where the
+other proofs have 7 to 10.
 Before the port, the depth-12 run on the previous table was stopped after
 step 7 had run for 9 minutes, so we expect it to take hours.
 
