@@ -103,11 +103,15 @@ make -j$(nproc) mutants test lint elab coverage formal
   proof fails the target, and so does a planted fault that its proof misses.
 
 `.ci/run` installs what is missing and runs these six targets with one job
-per core. On a clean clone with an empty HOME it took 30 minutes on 8
-cores that were also running synthesis and layout jobs (16.5 minutes on a
-quiet machine for the previous release): 235 tests passed and 0 failed, 26
-mutants were killed, 2 proved equivalent and 2 waived, all 7 proofs passed
-with all 15 planted faults caught, and coverage passed.
+per core. On a clean clone of commit b3763d7 with an empty HOME it passed
+in 34 minutes on 8 cores that were also running a layout and a long test:
+264 tests passed and 0 failed with 2 reported as KNOWN, 27 mutants were
+killed, 1 proved equivalent and 2 waived, all 10 proofs passed with all 29
+planted faults caught, and coverage passed. The commits after it raise the
+wall-clock limit of a test run and change documents only. An earlier run of
+the same day on a machine loaded with synthesis and layout ran
+`top_stress_full` past the old limit of 900 s, and the test took 15.6
+minutes alone there.
 
 These targets run outside CI:
 
@@ -157,26 +161,27 @@ and checked against its target. Run a single test with `make test-<name>`.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | 97.6% | `make test-top_write_bandwidth_full` |
+| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | 98.3% | `make test-top_write_bandwidth_full` |
 | The same, mid build (16 write trackers, 45 cycles) | at least 90% | 100.0% | `make test-top_write_bandwidth_mid` |
 | Reads, full build (256 read trackers, fixed 180-cycle memory latency, 8 IDs) | at least 90% of the R bus | 100.0% | `make test-top_read_bandwidth_full` |
 | Reads, mid build (32 read trackers, 90 cycles) | at least 90% | 100.0% | `make test-top_read_bandwidth_mid` |
 | Idle latency from AR accept to `m_fab_rreq_valid`, full build | at most 4 cycles | 4 cycles | `make test-top_read_latency_full` |
 | The same, mid build | at most 4 cycles | 4 cycles | `make test-top_read_latency_mid` |
-| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | 97.6% | `make test-top_no_snoop_rate_full` |
-| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | 97.2% | `make test-top_unaligned_rate_full` |
+| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | 98.3% | `make test-top_no_snoop_rate_full` |
+| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | 97.0% | `make test-top_unaligned_rate_full` |
 | Snoop answer, every snoop of every top-level test | at most 24 cycles | within 24 cycles in every run (the home model checks each snoop and fails the test otherwise) | `make test` |
 
 The bus figures count W or R handshakes per cycle from the first to the last
-handshake of the test.
+handshake of the test. They were read from the test logs of a `.ci/run` of
+this release.
 
 | Verification | Required | Measured | Measured by |
 |---|---|---|---|
-| RTL line points hit, all test runs merged | at least 90% | 99.8% (402 of 403) | `make coverage` |
-| RTL branch points hit | at least 90% | 99.2% (776 of 782) | `make coverage` |
+| RTL line points hit, all test runs merged | at least 90% | 99.8% (429 of 430) | `make coverage` |
+| RTL branch points hit | at least 90% | 99.3% (834 of 840) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
-| Mutants | every row caught, at most two waived | 26 killed, 2 proved equivalent (M04, M12), 2 waived (M06, M07) | `make mutants` |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 8 of 8 pass with all 21 planted faults caught in the last full run; on the registered allocation pipeline of the ordering table, order (unbounded, 126 s) and readorder (depth 8, 264 s) pass and F40 and F43 to F45 are caught, in their own targets | `make formal`, `make formal-proof-order`, `make formal-proof-readorder`, `make formal-fault-<id>` |
+| Mutants | every row caught, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 10 of 10 pass and all 29 planted faults are caught; readorder is bounded at depth 8 and the other nine are unbounded | `make formal` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 104 s, faults F16 to F21 caught | `make formal-proof-owner` |
 | Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
 
@@ -203,20 +208,22 @@ depth-12 run outside CI that has not been run to completion.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
-| mid build (ABC speed script) | 171,836 | 28,849 um2 | 27 fakeregfile_64x64 | +225.9 ps | 11 min | `make synth-mid` |
-| full build (ABC area script) | 1,206,377 | 158,858 um2 | 37 fakeregfile_128x64 | -4,907.4 ps | 58 min | `make synth-full` |
+| mid build (ABC speed script) | 174,128 | 29,618 um2 | 27 fakeregfile_64x64 | +385.4 ps | 44 min | `make synth-mid` |
+| full build (ABC area script), previous release's RTL | 1,206,377 | 158,858 um2 | 37 fakeregfile_128x64 | -4,907.4 ps | 58 min | `make synth-full` |
 
-Both runs shared the machine with tests and layout runs. Cells by unit of
-the mid build, from `make synth-mid`: ordering table 39,637, write tracker
-35,311, read tracker 22,687, response reorder 21,450, front end 14,119,
-fabric port 12,198, error unit 9,626, snoop engine 5,028, APB registers
-4,794, address map 4,111, maintenance and atomics 2,850, top glue 25.
-Cells by unit of the full build, from `make synth-full`: ordering table
-462,583, read tracker 202,406, response reorder 187,289, write tracker
-153,372, error unit 55,854, fabric port 44,977, snoop engine 34,603, front
-end 28,188, maintenance and atomics 26,789, address map 5,653, APB registers
-4,624, top glue 39. The worst path of each unit of both builds is in
-`doc/architecture.rst`, with the runs made while the flow was set up.
+The mid build was synthesized at commit b83d0e2, which has the registered
+allocation pipeline and the error reports with their own fields but not the
+reorder unit's start pick change and the last read tracker fix of this
+release, on a machine shared with tests, proofs and layout runs. Cells by
+unit of the mid build: ordering table 42,140, write tracker 37,343, read
+tracker 27,040, response reorder 21,483, front end 14,061, fabric port
+12,245, snoop engine 5,028, APB registers 4,794, address map 4,111, error
+unit 3,034, maintenance and atomics 2,824, top glue 25. The whole full build
+was started on the same commit and stopped in Yosys after 22 minutes, so its
+row is still that of the previous release. The units alone at the full
+build, each with the speed script and every port budgeted 600 ps
+(`make synth-unit-full-<unit>`), are listed with their worst paths in
+`doc/architecture.rst` and summed up under Known issues.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -248,23 +255,19 @@ section of the Microarchitecture document explains.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
-| `top_random_small` at seed 3 on the netlist | passes (11,402 cycles) | `make gate-test` |
+| `top_random_small` at seed 3 on the netlist | passes (11,449 cycles) | `make gate-test` |
 | From X in Icarus, every control output known after reset | passes (2,121 cycles) | `make gate-reset` |
 
-The gate-level runs used the small-build netlist of commit 45de86b from `make
-synth-small` (103,251 cells and 26 register-file macros, ABC speed script),
-with the project's own models of the macros. That commit has the error
-reporting changes of this release (error unit, write and read trackers) but
-not the registered allocation pipeline merged after it (ordering table, read
-tracker, front end and maintenance unit).
-The same checks on the netlist of fd38dc0 passed too (17,285 and 2,121
-cycles), and a run on the merged pipeline was still going when these figures
-were taken.
+The gate-level runs used the small-build netlist of commit b83d0e2 from `make
+synth-small` (104,069 cells and 26 register-file macros, ABC speed script,
++496.7 ps before placement), with the project's own models of the macros.
+That commit has the registered allocation pipeline and the error reports
+with their own fields. The reorder unit's start pick change and the read
+tracker's ID and tag fix came after it and have not been through the
+gate-level checks.
 
-`make regress` ran all 308 runs of `dv/regress.list` on this release in 13
-minutes with 6 jobs on the shared machine, including the full-build
-testbench: 308 passed and 0 failed. The four stress seeds that missed their
-own stimulus goals before now fill every tracker and retry on both lanes.
+`make regress` was not run on this release. Its last run, on the previous
+release, passed all 308 runs of `dv/regress.list`.
 
 ## Known issues
 
@@ -358,15 +361,17 @@ reading, or a point that is not met. The tests that fail are listed in
     blocks, which has not been tried.
   - The flow warns that the BC Liberty files lack the XOR, XNOR and half adder
     timing groups, and how OpenSTA times those arcs at BC was not checked.
-- `iocb_top.v` (1,331 lines) is not split, because it holds only the wiring
-  of the eleven units. Five other files have 580 to 770 lines, but none has
-  more than about 380 lines of statements and instances once its port list
-  and declarations are left out, so they are not split further.
+- `iocb_top.v` (1,395 lines) is not split, because it holds only the wiring
+  of the eleven units. Several other files have 580 to 850 lines, but by a
+  rough count that leaves out port lists, declarations and port connections
+  none has more than about 320 lines of logic, so they are not split
+  further.
 - Formal reach. The read ordering proof is bounded at depth 8 in CI, which
   does not reach the ordering point of a read behind a write tracker
   allocated again, because induction with our helper assertions did not
   finish and each bounded step past 7 takes minutes. The depth-12 run
-  (`make formal-deep-readorder`) has not been run to completion. The read
+  (`make formal-deep-readorder`) passed steps 0 to 7 and was stopped after
+  step 8 had run for more than 30 minutes. The read
   tracker proof shows that a read tracker is freed at most once, not that
   it is freed at all.
   The ownership proof shows that a write tracker retires at most once and is
