@@ -6,6 +6,7 @@ rtl/common/iocb_priority_picker.v
 rtl/common/iocb_rr_picker.v
 rtl/common/iocb_popcount.v
 rtl/common/iocb_onehot_encoder.v
+rtl/common/iocb_copy_reg.v
 rtl/common/iocb_free_list.v
 rtl/common/iocb_ram_1r1w.v
 rtl/iocb_addr_map.v
