@@ -295,6 +295,53 @@ Tests
        outstanding and the home holds the read (H4). The read must complete
        while the grant of Y is held, because both writes were accepted after
        it. Both builds fail (see the known issues).
+   * - chain retire and a new access of its line
+     - top_chain_retire_small, _mid, _full
+     - writes of ID 1 are let go together, either three writes of line X,
+       each asking for ownership only after the one before commits, or four
+       writes of four lines ending with X, which retire one per cycle. A
+       write of X or a read of X, both of ID 1, is accepted from zero to
+       eight cycles after each retire of the chain. The ownership requests
+       and write-backs of X must alternate, the new write must commit after
+       the whole chain, and the read must be sent no earlier than the last
+       chain write-back of X and return its bytes or later data. A second
+       read of ID 1 to another line follows the read, so that R order is
+       checked by the data. In the four-line chain a CPU that sees the
+       write-back of X must see the three older lines. Every retire and gap
+       must be reached.
+   * - retire meeting two new accesses of its line
+     - top_chain_three_way_small, _mid
+     - write W of ID 1 to line X commits from four cycles after to eight
+       cycles before the cycle in which a partial write of X from ID 2 and a
+       read of X from ID 3 are both accepted, alone or with a successor of
+       its stream on another line let go with it. The write of ID 2 must ask
+       for ownership no earlier than W's write-back and be merged over W's
+       bytes, the successor must commit after W, and the read must be sent
+       no earlier than W's write-back and return W's bytes or later data,
+       because W's line was allocated first.
+   * - barrier and device write beside a retiring chain
+     - top_chain_barrier_small, _mid
+     - four writes of ID 1 to four lines retire one per cycle. A barrier of
+       ID 1, or a device write of ID 1, is accepted from three cycles before
+       the first retire to eight after it, followed by a write of ID 1 and a
+       write of ID 2. The barrier's B and the ownership requests of both
+       later writes must come no earlier than the last chain write-back. The
+       device write must be sent no earlier than the last chain write-back,
+       and the later write of ID 1 must commit after its COMPLETION.
+   * - reset after a retire
+     - top_chain_reset_small, _mid
+     - a four-line chain, which retires one per cycle, and a three-write
+       chain of one line are reset one to three cycles after each retire
+       (one cycle only for the first three retires of the four-line chain,
+       which are followed by the next retire), counted to the first cycle
+       with ``rst_n`` low. The home must hold exactly the chain writes that
+       were written back, and from the second cycle of reset the AXI
+       readies and valids, ``s_apb_pready``, the link request, every fabric
+       valid, every credit output and ``irq`` must be low. A write and a read
+       of ID 1 to the line retired last and an APB read of ID must be taken
+       in the first cycle after reset, the read must be sent no earlier than
+       the write-back of that write, and a write of ID 1 to another line and
+       a clean chain must follow.
 
 Far atomics
 -----------
