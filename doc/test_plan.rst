@@ -295,6 +295,57 @@ Tests
        outstanding and the home holds the read (H4). The read must complete
        while the grant of Y is held, because both writes were accepted after
        it. Both builds fail (see the known issues).
+   * - younger writes of a read's ID
+     - top_younger_same_id_small, _mid
+     - a read of ID 3 to line X, then writes of ID 3 to Y (grant held 300
+       cycles) and X, zero to two cycles later, with both lines full, Y
+       partial, X partial, three writes of X, or X no-snoop. The home grants
+       in 2 cycles and answers reads in exactly 60. The read must end within
+       96 cycles of its AR at the small build and 92 at the mid build (idle
+       request bound of 4, the 60-cycle read, one line of R beats and a margin
+       of 24). Its R data must equal the last READ_DATA of its line, and each
+       B of ID 3 must follow the release of Y, or the B before it, within 40
+       cycles.
+   * - younger writes of another stream
+     - top_younger_other_stream_small, _mid
+     - as above with the writes of ID 5, or of ID 3 with ID-based ordering
+       and tag 2 (the read with tag 1, with or without ID-based ordering),
+       full or partial. With ID 3 the read bound is the same. With ID 5 the
+       read may wait for the write-back of X (H4), so its bound runs from that
+       write-back plus one line of beats and the margin.
+   * - replay while a younger write waits
+     - top_younger_replay_small, _mid
+     - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
+       ID 3 to Y (held) and X. Zero or ten cycles after the read's first data
+       or X's grant, a CPU writes X. Z is let go four cycles after the CPU
+       write. The read must send READ_WATCHED and one READ_ONCE after Z's
+       write-back, end within the read bound of that write-back and return
+       the last READ_DATA, which holds the CPU's bytes.
+   * - reads of one line, then a write
+     - top_younger_many_reads_small, _mid
+     - reads of line X from IDs 3, 4, 3 and 5, then a write of X from ID 3
+       (full) or ID 7 (partial), and in half the cases 30 more reads of X
+       from ID 6, one every 16 cycles. Each older read must end within the
+       read bound plus one line of beats per read ahead of it. The write's B
+       must come within 42 cycles of the last READ_DATA of the older reads.
+   * - other writes beside reads of one line
+     - top_younger_write_rate_small, _mid
+     - four reads of a line wait at the home, and a write of ID 7 waits
+       behind them on the same line or for its own grant on another line.
+       A single write and a stream of 32 full-line writes of ID 6 to other
+       lines are measured in both setups. Beside reads of the line, the
+       single write may take at most 2 cycles more from AW to B, the stream
+       must keep 95% of its W rate, and its B latency from the first AW may
+       grow by at most 2 cycles on average and 4 at worst.
+   * - reset while a younger write waits
+     - top_younger_reset_small, _mid
+     - a read of ID 3 to X is held at the home, and writes of ID 3 to Y
+       (grant held) and X follow. The bridge is reset 2, 10 or 40 cycles
+       after the AW of X. A write and a read of X from ID 3, or one of them,
+       come in the first cycle after reset and must be accepted there. The
+       write's B must come within 46 cycles of link up. The read must end
+       within the read bound of link up, or 42 cycles later when it follows
+       the write.
 
 Far atomics
 -----------
@@ -722,6 +773,12 @@ Readings of the specification
   the error unit, which the ports do not show. We place that cycle three
   cycles before ``irq`` rises, from the stated delays of INT_STATUS and
   ``irq``.
+* Only the row for a read and a later write of the same ID says that the
+  write delays no line of the read. For a younger write of another ID, the
+  row for a read and a younger write allows the write to take ownership
+  while the read is outstanding, and the home then holds the read (H4). We
+  therefore let such a read wait for that write's write-back and no longer.
+  A write of the same ID with another tag is held to the same-ID row.
 
 Stress and regression
 ---------------------

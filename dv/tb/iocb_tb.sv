@@ -28,6 +28,7 @@ package iocb_tb_pkg;
   `include "env/iocb_tests_snoop_waits.svh"
   `include "env/iocb_tests_meetings.svh"
   `include "env/iocb_tests_sweeps.svh"
+  `include "env/iocb_tests_younger.svh"
   `include "env/iocb_test_select.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND
