@@ -321,6 +321,14 @@ Tests
        write. The read must send READ_WATCHED and one READ_ONCE after Z's
        write-back, end within the read bound of that write-back and return
        the last READ_DATA, which holds the CPU's bytes.
+   * - snoop at the data of a read before a younger write
+     - top_younger_data_edge_small, _mid
+     - as the replay case with an SNP_INVALIDATE from the home in place of
+       the CPU write, aimed from three cycles before to three after the
+       read's first READ_DATA, each offset tried up to three times. The read
+       was sent before the snoop, so it must replay once in every case, with
+       the same checks as the replay case. An offset that is never reached
+       fails the test.
    * - reads of one line, then a write
      - top_younger_many_reads_small, _mid
      - reads of line X from IDs 3, 4, 3 and 5, then a write of X from ID 3

@@ -104,6 +104,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "younger_same_id": begin iocb_test_younger_same_id test = new(env); return test; end
     "younger_other_stream": begin iocb_test_younger_other_stream test = new(env); return test; end
     "younger_replay": begin iocb_test_younger_replay test = new(env); return test; end
+    "younger_data_edge": begin iocb_test_younger_data_edge test = new(env); return test; end
     "younger_many_reads": begin iocb_test_younger_many_reads test = new(env); return test; end
     "younger_write_rate": begin iocb_test_younger_write_rate test = new(env); return test; end
     "younger_reset": begin iocb_test_younger_reset test = new(env); return test; end

@@ -385,6 +385,97 @@ class iocb_test_younger_replay extends iocb_younger_test;
   endtask
 endclass
 
+// SNOOP AT THE READ'S DATA
+// As in the replay case, with an SNP_INVALIDATE from the home placed from
+// three cycles before to three cycles after the read's first READ_DATA. The
+// read was sent before the snoop, so it is marked in every case and must
+// replay once at its ordering point, within the read bound of it.
+class iocb_test_younger_data_edge extends iocb_younger_test;
+  int answer_delay = MEMORY_LATENCY + 1;  // read request to READ_DATA, as measured
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    begin_test();
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+        int actual;
+        edge_case(offset, actual);
+        if (actual == offset) break;
+      end
+    end
+    check_sweep("younger_data_edge, snoop from the first READ_DATA", 0, -3, 3);
+    finish_test("younger_data_edge");
+  endtask
+
+  task edge_case(int offset, output int actual);
+    int             start = now();
+    int             released;
+    int             latency;
+    bit [41:0]      order_line = fresh(1);
+    bit [41:0]      read_line = fresh(1);
+    bit [41:0]      held_line = fresh(1);
+    string          where = $sformatf("younger_data_edge, snoop aimed %0d cycles from the read data", offset);
+    iocb_axi_burst  older = line_burst(1, 3, order_line, 1);
+    iocb_axi_burst  read = line_burst(0, 3, read_line, 1);
+    iocb_axi_burst  write = line_burst(1, 3, read_line, 1);
+    port_event      request;
+    port_event      data;
+    port_event      snoop;
+    port_event      back;
+    port_event      last;
+    port_event_list requests;
+
+    env.home.grant_line_at(order_line, NEVER);
+    env.home.grant_line_at(held_line, NEVER);
+    env.send(older);
+    wait_port(PORT_WRITE_REQUEST, order_line, start, $sformatf("%s: the ownership request of line %h", where,
+                                                               order_line));
+    env.send(read);
+    wait_port(PORT_READ_REQUEST, read_line, start, $sformatf("%s: the read request of line %h", where, read_line));
+    request = first(PORT_READ_REQUEST, read_line, start);
+    env.send(line_burst(1, 3, held_line, 1));
+    env.send(write);
+    env.home.snoop_line_at(read_line, request.cycle + answer_delay + offset);
+    wait_port(PORT_SNOOP, read_line, start, $sformatf("%s: the snoop of line %h", where, read_line));
+    env.wait_cycles(10);
+
+    // ORDERING POINT
+    release_grant(order_line);
+    wait_write_back(order_line, start);
+    back = first(PORT_WRITE_BACK, order_line, start);
+    wait_read(read, start, HOLD, latency);
+    released = now();
+    release_grant(held_line);
+    wait_quiet_bounded($sformatf("the end of %s", where));
+
+    data = first(PORT_READ_DATA, read_line, start);
+    snoop = first(PORT_SNOOP, read_line, start);
+    actual = (data == null) ? NEVER : snoop.cycle - data.cycle;
+    if (actual != NEVER) reached[actual]++;
+    if (data != null && data.cycle < back.cycle && data.cycle - request.cycle <= MEMORY_LATENCY + 8)
+      answer_delay = data.cycle - request.cycle;
+    $display("younger_data_edge: aimed at %0d, snoop at %0d from the first READ_DATA", offset, actual);
+
+    last = read_last(read, start);
+    note_latency(latency_of(read, start));
+    if (last == null || last.cycle - back.cycle > read_bound())
+      env.fail($sformatf("%s: read of line %h ended %s cycles after its ordering point in cycle %0d, above the bound of %0d (line events%s)",
+                         where, read_line, (last == null) ? "never" : $sformatf("%0d", last.cycle - back.cycle),
+                         back.cycle, read_bound(), timeline(read_line, start)));
+    check_final_data(read, start, where);
+
+    requests = find(PORT_READ_REQUEST, read_line, start);
+    if (requests.size() != 2 || requests[0].opcode != IOCB_REQ_READ_WATCHED || requests[1].opcode != IOCB_REQ_READ_ONCE
+        || requests[1].cycle < back.cycle)
+      env.fail($sformatf("%s: %0d read requests of line %h, expected READ_WATCHED and one READ_ONCE from cycle %0d (line events%s)",
+                         where, requests.size(), read_line, back.cycle, timeline(read_line, start)));
+    check_b_after(3, 2, released, where);
+  endtask
+endclass
+
 // READS OF ONE LINE, THEN A WRITE
 // Four reads of line X (IDs 3, 4, 3 and 5), then a write of X. In two
 // variants reads of X from ID 6 keep coming every 16 cycles after the
