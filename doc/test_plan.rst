@@ -305,14 +305,15 @@ Tests
        request bound of 4, the 60-cycle read, one line of R beats and a margin
        of 24). Its R data must equal the last READ_DATA of its line, and each
        B of ID 3 must follow the release of Y, or the B before it, within 40
-       cycles.
+       cycles. Both builds fail (see the known issues).
    * - younger writes of another stream
      - top_younger_other_stream_small, _mid
      - as above with the writes of ID 5, or of ID 3 with ID-based ordering
        and tag 2 (the read with tag 1, with or without ID-based ordering),
        full or partial. With ID 3 the read bound is the same. With ID 5 the
        read may wait for the write-back of X (H4), so its bound runs from that
-       write-back plus one line of beats and the margin.
+       write-back plus one line of beats and the margin. Both builds fail
+       the cases with ID 3 (see the known issues).
    * - replay while a younger write waits
      - top_younger_replay_small, _mid
      - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
@@ -320,7 +321,8 @@ Tests
        or X's grant, a CPU writes X. Z is let go four cycles after the CPU
        write. The read must send READ_WATCHED and one READ_ONCE after Z's
        write-back, end within the read bound of that write-back and return
-       the last READ_DATA, which holds the CPU's bytes.
+       the last READ_DATA, which holds the CPU's bytes. Both builds fail
+       (see the known issues).
    * - snoop at the data of a read before a younger write
      - top_younger_data_edge_small, _mid
      - as the replay case with an SNP_INVALIDATE from the home in place of
@@ -328,7 +330,7 @@ Tests
        read's first READ_DATA, each offset tried up to three times. The read
        was sent before the snoop, so it must replay once in every case, with
        the same checks as the replay case. An offset that is never reached
-       fails the test.
+       fails the test. Both builds fail (see the known issues).
    * - reads of one line, then a write
      - top_younger_many_reads_small, _mid
      - reads of line X from IDs 3, 4, 3 and 5, then a write of X from ID 3
