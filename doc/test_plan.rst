@@ -675,8 +675,45 @@ no-snoop write rate     top_no_snoop_rate_full (16 bursts of 64 no-snoop
                         lines on one ID, R11)
 unaligned write rate    top_unaligned_rate_full (256 bursts of 256 bytes
                         starting 32 bytes into a line, R12)
+mixed rate, one ID      top_mixed_one_id_4_full, _64_full, _4_mid,
+                        _64_mid (AR and AW bursts of 4 or 64 lines
+                        alternating on ID 0, 1024 lines each way to
+                        separate lines, W and R each at 90%, known
+                        failures)
+mixed rate, two IDs     top_mixed_two_ids_4_full, _64_full, _4_mid,
+                        _64_mid (as above with the reads on ID 1)
+mixed rate, relaxed     top_mixed_relaxed_4_full, _64_full, _4_mid,
+                        _64_mid (as the one-ID case with relaxed writes,
+                        known failures)
 snoop answer            every top-level test with snoops
 ======================  ==================================================
+
+The mixed tests set the home latencies of the single-direction tests of
+their build (90-cycle ownership and 180-cycle memory at the full build, 45 and
+90 at the mid build). With reads and writes on one ID, R stays near 75% at
+both builds, because a read is not allocated while an earlier write burst of
+its ID still has lines to allocate. Every AR therefore waits for the write
+ahead of it, and its memory latency is no longer hidden. Relaxed writes do
+not help, and at the full build some of them commit only after the whole
+stream, which holds the ordering point of later reads. Each figure below is
+the ``MEASURED`` line of ``make test-<test>``.
+
+=========================  ==========  ==========
+Test                       W (%)       R (%)
+=========================  ==========  ==========
+top_mixed_one_id_4_full    98.0        74.0
+top_mixed_one_id_64_full   98.0        75.1
+top_mixed_two_ids_4_full   97.9        100.0
+top_mixed_two_ids_64_full  98.4        100.0
+top_mixed_relaxed_4_full   90.1        60.9
+top_mixed_relaxed_64_full  97.6        54.8
+top_mixed_one_id_4_mid     100.0       75.0
+top_mixed_one_id_64_mid    100.0       76.2
+top_mixed_two_ids_4_mid    100.0       100.0
+top_mixed_two_ids_64_mid   100.0       100.0
+top_mixed_relaxed_4_mid    100.0       75.0
+top_mixed_relaxed_64_mid   100.0       76.2
+=========================  ==========  ==========
 
 Ordering and coherence
 ----------------------

@@ -15,6 +15,12 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "write_bandwidth": begin iocb_test_write_bandwidth test = new(env); return test; end
     "read_bandwidth": begin iocb_test_read_bandwidth test = new(env); return test; end
     "read_latency": begin iocb_test_read_latency test = new(env); return test; end
+    "mixed_one_id_4": begin iocb_test_mixed_rate test = new(env, MIXED_ONE_ID, 4); return test; end
+    "mixed_one_id_64": begin iocb_test_mixed_rate test = new(env, MIXED_ONE_ID, 64); return test; end
+    "mixed_two_ids_4": begin iocb_test_mixed_rate test = new(env, MIXED_TWO_IDS, 4); return test; end
+    "mixed_two_ids_64": begin iocb_test_mixed_rate test = new(env, MIXED_TWO_IDS, 64); return test; end
+    "mixed_relaxed_4": begin iocb_test_mixed_rate test = new(env, MIXED_RELAXED, 4); return test; end
+    "mixed_relaxed_64": begin iocb_test_mixed_rate test = new(env, MIXED_RELAXED, 64); return test; end
     "home_snoop": begin iocb_test_home_snoop test = new(env); return test; end
     "home_observe": begin iocb_test_home_observe test = new(env); return test; end
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end

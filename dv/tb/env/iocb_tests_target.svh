@@ -77,3 +77,65 @@ class iocb_test_read_latency extends iocb_test;
     if (worst > 4) env.fail($sformatf("idle read latency %0d cycles is above 4", worst));
   endtask
 endclass
+
+// MIXED READ AND WRITE RATE
+typedef enum int {MIXED_ONE_ID, MIXED_TWO_IDS, MIXED_RELAXED} iocb_mixed_kind;
+
+class iocb_test_mixed_rate extends iocb_test;
+  localparam int LINES_EACH_WAY = 1024;
+
+  iocb_mixed_kind kind;
+  int             lines;                // lines per burst
+
+  function new(iocb_env env, iocb_mixed_kind kind, int lines);
+    super.new(env);
+    this.kind = kind;
+    this.lines = lines;
+  endfunction
+
+  virtual function void configure();
+    bit full = env.write_trackers >= 128;
+    env.cfg.own_latency_min = full ? 90 : 45;
+    env.cfg.own_latency_max = full ? 90 : 45;
+    env.cfg.mem_latency_min = full ? 180 : 90;
+    env.cfg.mem_latency_max = full ? 180 : 90;
+  endfunction
+
+  function string name();
+    case (kind)
+      MIXED_ONE_ID: return $sformatf("mixed_one_id_%0d", lines);
+      MIXED_TWO_IDS: return $sformatf("mixed_two_ids_%0d", lines);
+      default: return $sformatf("mixed_relaxed_%0d", lines);
+    endcase
+  endfunction
+
+  virtual task run();
+    bit [41:0] write_base = window(0) >> 6;
+    bit [41:0] read_base = write_base + 42'(LINES_EACH_WAY);
+    int        read_id = (kind == MIXED_TWO_IDS) ? 1 : 0;
+    real       w_percent;
+    real       r_percent;
+
+    no_backpressure();
+    env.wait_link();
+    env.wait_cycles(100);
+
+    // ALTERNATE AR AND AW
+    for (int n = 0; n < LINES_EACH_WAY / lines; n++) begin
+      iocb_axi_burst write = line_burst(1, 0, write_base + 42'(n * lines), lines);
+      write.w_lead = 1;
+      write.relaxed = (kind == MIXED_RELAXED);
+      env.send(line_burst(0, read_id, read_base + 42'(n * lines), lines));
+      env.send(write);
+    end
+    env.wait_quiet();
+
+    // RATES
+    w_percent = 100.0 * env.master.w_beats / (env.master.w_last_cycle - env.master.w_first_cycle + 1);
+    r_percent = 100.0 * env.master.r_beats / (env.master.r_last_cycle - env.master.r_first_cycle + 1);
+    measured({name(), "_w_", env.build_name}, w_percent, "percent");
+    measured({name(), "_r_", env.build_name}, r_percent, "percent");
+    if (w_percent < 90.0) env.fail($sformatf("%s: W rate %0.1f%% is below 90%%", name(), w_percent));
+    if (r_percent < 90.0) env.fail($sformatf("%s: R rate %0.1f%% is below 90%%", name(), r_percent));
+  endtask
+endclass
