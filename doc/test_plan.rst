@@ -346,21 +346,22 @@ Tests
      - top_younger_same_id_small, _mid
      - a read of ID 3 to line X, then writes of ID 3 to Y (grant held 300
        cycles) and X, zero to two cycles later, with both lines full, Y
-       partial, X partial, three writes of X, or X no-snoop. The home grants
-       in 2 cycles and answers reads in exactly 60. The read must end within
-       96 cycles of its AR at the small build and 92 at the mid build (idle
-       request bound of 4, the 60-cycle read, one line of R beats and a margin
-       of 24). Its R data must equal the last READ_DATA of its line, and each
-       B of ID 3 must follow the release of Y, or the B before it, within 40
-       cycles. Both builds fail (see the known issues).
+       partial, X partial, three writes of X, X no-snoop or X relaxed, and
+       with the read a CLEAN or an INVALIDATE. The home grants in 2 cycles
+       and answers reads in exactly 60. The read must end within 96 cycles of
+       its AR at the small build and 92 at the mid build (idle request bound
+       of 4, the 60-cycle read, one line of R beats and a margin of 24). Its
+       R data must equal the last READ_DATA of its line and the line as it
+       was before the writes, and each B of ID 3 must follow the release of
+       Y, or the B before it, within 40 cycles. Both builds fail (see the
+       known issues).
    * - younger writes of another stream
      - top_younger_other_stream_small, _mid
-     - as above with the writes of ID 5, or of ID 3 with ID-based ordering
-       and tag 2 (the read with tag 1, with or without ID-based ordering),
-       full or partial. With ID 3 the read bound is the same. With ID 5 the
-       read may wait for the write-back of X (H4), so its bound runs from that
-       write-back plus one line of beats and the margin. Both builds fail
-       the cases with ID 3 (see the known issues).
+     - as above with the writes from ID 5, sent once the read request has
+       left so that the read's line is allocated first, or from ID 3 with
+       ID-based ordering and tag 2 (the read with tag 1, with or without
+       ID-based ordering), full or partial. The checks are those of the
+       same-ID test. Both builds fail (see the known issues).
    * - replay while a younger write waits
      - top_younger_replay_small, _mid
      - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
@@ -368,23 +369,27 @@ Tests
        or X's grant, a CPU writes X. Z is let go four cycles after the CPU
        write. The read must send READ_WATCHED and one READ_ONCE after Z's
        write-back, end within the read bound of that write-back and return
-       the last READ_DATA, which holds the CPU's bytes. Both builds fail
-       (see the known issues).
+       the last READ_DATA, which must hold the CPU's line. The snoop must be
+       answered SNOOP_INVALID, because the write of X holds no grant. Both
+       builds fail (see the known issues).
    * - snoop at the data of a read before a younger write
      - top_younger_data_edge_small, _mid
      - as the replay case with an SNP_INVALIDATE from the home in place of
        the CPU write, aimed from three cycles before to three after the
        read's first READ_DATA, each offset tried up to three times. The read
        was sent before the snoop, so it must replay once in every case, with
-       the same checks as the replay case. An offset that is never reached
-       fails the test. Both builds fail (see the known issues).
+       the same checks as the replay case and the line unchanged. An offset
+       that is never reached fails the test. Both builds fail (see the known
+       issues).
    * - reads of one line, then a write
      - top_younger_many_reads_small, _mid
-     - reads of line X from IDs 3, 4, 3 and 5, then a write of X from ID 3
-       (full) or ID 7 (partial), and in half the cases 30 more reads of X
-       from ID 6, one every 16 cycles. Each older read must end within the
-       read bound plus one line of beats per read ahead of it. The write's B
-       must come within 42 cycles of the last READ_DATA of the older reads.
+     - reads of line X from IDs 3, 4, 3 and 5, then, once all four requests
+       have left, a write of X from ID 3 (full) or ID 7 (partial). In half
+       the cases 30 more reads of X from ID 6 follow, one every 16 cycles.
+       Each older read must end within the read bound plus one line of beats
+       per read ahead of it and return the line from before the write. The
+       write's B must come within 42 cycles of the last READ_DATA of the
+       older reads. Both builds fail (see the known issues).
    * - other writes beside reads of one line
      - top_younger_write_rate_small, _mid
      - four reads of a line wait at the home, and a write of ID 7 waits
@@ -830,12 +835,6 @@ Readings of the specification
   the error unit, which the ports do not show. We place that cycle three
   cycles before ``irq`` rises, from the stated delays of INT_STATUS and
   ``irq``.
-* Only the row for a read and a later write of the same ID says that the
-  write delays no line of the read. For a younger write of another ID, the
-  row for a read and a younger write allows the write to take ownership
-  while the read is outstanding, and the home then holds the read (H4). We
-  therefore let such a read wait for that write's write-back and no longer.
-  A write of the same ID with another tag is held to the same-ID row.
 
 Stress and regression
 ---------------------

@@ -106,8 +106,9 @@ class iocb_younger_test extends iocb_sweep_test;
     foreach (port_log[n]) begin
       port_event entry = port_log[n];
       if (entry.cycle < start || entry.line != line) continue;
-      if (!(entry.kind inside {PORT_AR, PORT_AW, PORT_READ_REQUEST, PORT_READ_DATA, PORT_WRITE_REQUEST, PORT_GRANT,
-                               PORT_WRITE_BACK, PORT_SNOOP, PORT_SNOOP_ANSWER})) continue;
+      if (!(entry.kind inside {PORT_AR, PORT_AW, PORT_READ_REQUEST, PORT_READ_DATA, PORT_COMPLETION,
+                               PORT_WRITE_REQUEST, PORT_GRANT, PORT_WRITE_BACK, PORT_SNOOP,
+                               PORT_SNOOP_ANSWER})) continue;
       text = {text, $sformatf(" %s@%0d", entry.kind.name(), entry.cycle)};
     end
     return text;
@@ -134,7 +135,7 @@ class iocb_younger_test extends iocb_sweep_test;
     bit [511:0]     final_data;
     bit             found = 0;
 
-    if (last == null || read.line_data.size() == 0) return;
+    if (last == null || read.line_data.size() == 0 || read.opcode != IOCB_AXOP_NORMAL) return;
     foreach (answers[n]) begin
       if (answers[n].cycle < start || answers[n].cycle >= last.cycle) continue;
       final_data = answers[n].data;
@@ -147,6 +148,25 @@ class iocb_younger_test extends iocb_sweep_test;
     if (((read.line_data[0] ^ final_data) & iocb_ref_model::mask_bits(read.ops[0].mask)) != 0)
       env.fail($sformatf("%s: read of line %h returned %h, the last READ_DATA carried %h", where, line,
                          read.line_data[0], final_data));
+  endfunction
+
+  // A write behind a read of its line asks for ownership only after the
+  // read has its final data, so the read must not see the write's bytes.
+  function void check_before_write(iocb_axi_burst read, bit [511:0] expected, string where);
+    if (read.line_data.size() == 0 || read.opcode != IOCB_AXOP_NORMAL) return;
+    if (((read.line_data[0] ^ expected) & iocb_ref_model::mask_bits(read.ops[0].mask)) != 0)
+      env.fail($sformatf("%s: read of line %h returned %h, the line before the later writes was %h", where,
+                         read.addr >> 6, read.line_data[0], expected));
+  endfunction
+
+  // A write that waits behind a read holds no grant, so a snoop of the line
+  // misses.
+  function void check_snoop_misses(bit [41:0] line, int start, string where);
+    port_event_list answers = find(PORT_SNOOP_ANSWER, line, start);
+    foreach (answers[n])
+      if (answers[n].opcode != IOCB_RSP_SNOOP_INVALID)
+        env.fail($sformatf("%s: snoop of line %h answered %s in cycle %0d (line events%s)", where, line,
+                           answer_name(answers[n].opcode), answers[n].cycle, timeline(line, start)));
   endfunction
 
   // B of every write of the ID after the release, each within the write margin
@@ -174,7 +194,8 @@ endclass
 // READ, THEN WRITES OF ITS ID
 // A read of ID 3 to line X, then writes of ID 3 to line Y (grant held) and
 // to X, zero to two cycles later. Variants: both full, Y partial, X partial,
-// three writes of X, X no-snoop.
+// three writes of X, X no-snoop, X relaxed, and the read a CLEAN or an
+// INVALIDATE.
 class iocb_test_younger_same_id extends iocb_younger_test;
   function new(iocb_env env);
     super.new(env);
@@ -182,7 +203,7 @@ class iocb_test_younger_same_id extends iocb_younger_test;
 
   virtual task run();
     begin_test();
-    for (int variant = 0; variant < 5; variant++)
+    for (int variant = 0; variant < 8; variant++)
       for (int gap = 0; gap <= 2; gap++) same_id_case(variant, gap);
     finish_test("younger_same_id");
   endtask
@@ -197,6 +218,7 @@ class iocb_test_younger_same_id extends iocb_younger_test;
     iocb_axi_burst read = line_burst(0, 3, read_line, 1);
     iocb_axi_burst held = (variant == 1) ? partial_write(3, held_line) : line_burst(1, 3, held_line, 1);
     iocb_axi_burst writes[$];
+    bit [511:0]    old_data = env.home.line_data(read_line);
 
     case (variant)
       2: writes.push_back(partial_write(3, read_line));
@@ -209,8 +231,14 @@ class iocb_test_younger_same_id extends iocb_younger_test;
         writes.push_back(line_burst(1, 3, read_line, 1));
         writes[0].nosnoop = 1;
       end
+      5: begin
+        writes.push_back(line_burst(1, 3, read_line, 1));
+        writes[0].relaxed = 1;
+      end
       default: writes.push_back(line_burst(1, 3, read_line, 1));
     endcase
+    if (variant == 6) read.opcode = IOCB_AXOP_CLEAN;
+    if (variant == 7) read.opcode = IOCB_AXOP_INVALIDATE;
 
     env.home.grant_line_at(held_line, NEVER);
     env.send(read);
@@ -225,15 +253,16 @@ class iocb_test_younger_same_id extends iocb_younger_test;
     wait_quiet_bounded($sformatf("the end of %s", where));
 
     check_read(read, start, read_bound(), where);
+    check_before_write(read, old_data, where);
     check_b_after(3, 1 + writes.size(), released, where);
   endtask
 endclass
 
 // READ, THEN WRITES OF ANOTHER STREAM
-// As above with the writes from another stream. With another ID the write
-// may take ownership while the read is outstanding, so the read may wait for
-// its write-back and is bounded from that write-back. With the same ID and
-// another tag the read must not wait.
+// As above with the writes from ID 5, or from ID 3 with ID-based ordering
+// and another tag. A read of another ID counts only when its line was
+// allocated before the write's, so the writes of ID 5 are sent after the
+// read request has left, which shows the read's line allocated.
 class iocb_test_younger_other_stream extends iocb_younger_test;
   localparam int OTHER_ID = 0;
   localparam int OTHER_TAG = 1;
@@ -261,7 +290,6 @@ class iocb_test_younger_other_stream extends iocb_younger_test;
     int            start = now();
     int            released;
     int            latency;
-    int            bound = read_bound();
     int            write_id = (variant == OTHER_ID) ? 5 : 3;
     bit [41:0]     read_line = fresh(1);
     bit [41:0]     held_line = fresh(1);
@@ -269,6 +297,7 @@ class iocb_test_younger_other_stream extends iocb_younger_test;
     iocb_axi_burst read = line_burst(0, 3, read_line, 1);
     iocb_axi_burst held = line_burst(1, write_id, held_line, 1);
     iocb_axi_burst write = partial ? partial_write(write_id, read_line) : line_burst(1, write_id, read_line, 1);
+    bit [511:0]    old_data = env.home.line_data(read_line);
 
     read.tag = 16'h1;
     if (variant == BOTH_TAGGED) read.ido = 1;
@@ -278,6 +307,8 @@ class iocb_test_younger_other_stream extends iocb_younger_test;
     env.home.grant_line_at(held_line, NEVER);
     env.send(read);
     wait_accepted(read, start);
+    if (variant == OTHER_ID)
+      wait_port(PORT_READ_REQUEST, read_line, start, $sformatf("%s: the read request of line %h", where, read_line));
     env.wait_cycles(gap);
     env.send(held);
     env.send(write);
@@ -287,15 +318,8 @@ class iocb_test_younger_other_stream extends iocb_younger_test;
     release_grant(held_line);
     wait_quiet_bounded($sformatf("the end of %s", where));
 
-    if (variant == OTHER_ID) begin
-      port_event accept = read_accept(read, start);
-      port_event back = first(PORT_WRITE_BACK, read_line, start);
-      if (accept != null && back != null && back.cycle - accept.cycle + line_beats() + READ_MARGIN > bound)
-        bound = back.cycle - accept.cycle + line_beats() + READ_MARGIN;
-    end
-    $display("younger_other_stream: variant %0d, gap %0d, partial %0d, read latency %0d, bound %0d", variant, gap,
-             partial, latency_of(read, start), bound);
-    check_read(read, start, bound, where);
+    check_read(read, start, read_bound(), where);
+    check_before_write(read, old_data, where);
     check_b_after(write_id, 2, released, where);
   endtask
 endclass
@@ -331,6 +355,7 @@ class iocb_test_younger_replay extends iocb_younger_test;
     iocb_axi_burst  read = line_burst(0, 3, read_line, 1);
     iocb_axi_burst  held = line_burst(1, 3, held_line, 1);
     iocb_axi_burst  write = line_burst(1, 3, read_line, 1);
+    bit [511:0]     cpu_data;
     port_event      back;
     port_event      last;
     port_event_list requests;
@@ -352,7 +377,8 @@ class iocb_test_younger_replay extends iocb_younger_test;
       @(negedge env.axi_vif.clk);
     end
     env.wait_cycles(delay);
-    env.cpu[0].write_line(read_line, random_line());
+    cpu_data = random_line();
+    env.cpu[0].write_line(read_line, cpu_data);
     if (find(PORT_SNOOP, read_line, start).size() == 0)
       env.fail($sformatf("%s: the CPU write of line %h sent the bridge no snoop", where, read_line));
     env.wait_cycles(4);
@@ -373,6 +399,8 @@ class iocb_test_younger_replay extends iocb_younger_test;
                          where, read_line, (last == null) ? "never" : $sformatf("%0d", last.cycle - back.cycle),
                          back.cycle, read_bound(), timeline(read_line, start)));
     check_final_data(read, start, where);
+    check_before_write(read, cpu_data, where);
+    check_snoop_misses(read_line, start, where);
 
     requests = find(PORT_READ_REQUEST, read_line, start);
     if (requests.size() < 2 || requests[0].opcode != IOCB_REQ_READ_WATCHED)
@@ -421,6 +449,7 @@ class iocb_test_younger_data_edge extends iocb_younger_test;
     iocb_axi_burst  older = line_burst(1, 3, order_line, 1);
     iocb_axi_burst  read = line_burst(0, 3, read_line, 1);
     iocb_axi_burst  write = line_burst(1, 3, read_line, 1);
+    bit [511:0]     old_data = env.home.line_data(read_line);
     port_event      request;
     port_event      data;
     port_event      snoop;
@@ -466,6 +495,8 @@ class iocb_test_younger_data_edge extends iocb_younger_test;
                          where, read_line, (last == null) ? "never" : $sformatf("%0d", last.cycle - back.cycle),
                          back.cycle, read_bound(), timeline(read_line, start)));
     check_final_data(read, start, where);
+    check_before_write(read, old_data, where);
+    check_snoop_misses(read_line, start, where);
 
     requests = find(PORT_READ_REQUEST, read_line, start);
     if (requests.size() != 2 || requests[0].opcode != IOCB_REQ_READ_WATCHED || requests[1].opcode != IOCB_REQ_READ_ONCE
@@ -477,10 +508,11 @@ class iocb_test_younger_data_edge extends iocb_younger_test;
 endclass
 
 // READS OF ONE LINE, THEN A WRITE
-// Four reads of line X (IDs 3, 4, 3 and 5), then a write of X. In two
+// Four reads of line X (IDs 3, 4, 3 and 5), then a write of X once all four
+// requests have left, so every read's line is allocated first. In two
 // variants reads of X from ID 6 keep coming every 16 cycles after the
-// write. The write's B must come within the write margin of the last
-// READ_DATA of the older reads.
+// write. The older reads must return the line from before the write, and
+// the write's B must come within the write margin of their last READ_DATA.
 class iocb_test_younger_many_reads extends iocb_younger_test;
   localparam int LATER_READS = 30;
   localparam int LATER_SPACING = 16;
@@ -509,16 +541,13 @@ class iocb_test_younger_many_reads extends iocb_younger_test;
     port_event      b;
     int             data_done = -1;
     int             id_seen[int];
-    int             waited = 0;
+    bit [511:0]     old_data = env.home.line_data(line);
 
     foreach (reads_ids[n]) begin
       reads.push_back(line_burst(0, reads_ids[n], line, 1));
       env.send(reads[n]);
     end
-    while (find(PORT_AR, line, start).size() < reads.size()) begin
-      if (waited++ >= wait_limit) give_up($sformatf("%s: the acceptance of the reads", where));
-      @(negedge env.axi_vif.clk);
-    end
+    wait_port(PORT_READ_REQUEST, line, start, $sformatf("%s: the read requests of line %h", where, line), reads.size());
     env.send(write);
     if (later)
       fork
@@ -551,6 +580,7 @@ class iocb_test_younger_many_reads extends iocb_younger_test;
         continue;
       end
       note_latency(last.cycle - accepts[n].cycle);
+      check_before_write(reads[n], old_data, $sformatf("%s, read %0d", where, n));
       if (last.cycle - accepts[n].cycle > read_bound() + n * line_beats())
         env.fail($sformatf("%s: read %0d (ID %0h) of line %h took %0d cycles, above the bound of %0d (line events%s)",
                            where, n, reads_ids[n], line, last.cycle - accepts[n].cycle, read_bound() + n * line_beats(),
