@@ -357,11 +357,14 @@ Tests
        known issues).
    * - younger writes of another stream
      - top_younger_other_stream_small, _mid
-     - as above with the writes from ID 5, sent once the read request has
-       left so that the read's line is allocated first, or from ID 3 with
-       ID-based ordering and tag 2 (the read with tag 1, with or without
-       ID-based ordering), full or partial. The checks are those of the
-       same-ID test. Both builds fail (see the known issues).
+     - as above with the writes from ID 5, or from ID 3 with ID-based
+       ordering and tag 2 (the read with tag 1, with or without ID-based
+       ordering), full or partial. With ID 3 the checks are those of the
+       same-ID test. A write of ID 5 may take ownership while the read is
+       outstanding, so the read may wait for the write-back of X (H4). Its
+       bound then runs from that write-back plus one line of beats and the
+       margin, and the scoreboard checks its data. Both builds fail the cases
+       with ID 3 (see the known issues).
    * - replay while a younger write waits
      - top_younger_replay_small, _mid
      - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
@@ -387,9 +390,11 @@ Tests
        have left, a write of X from ID 3 (full) or ID 7 (partial). In half
        the cases 30 more reads of X from ID 6 follow, one every 16 cycles.
        Each older read must end within the read bound plus one line of beats
-       per read ahead of it and return the line from before the write. The
-       write's B must come within 42 cycles of the last READ_DATA of the
-       older reads. Both builds fail (see the known issues).
+       per read ahead of it, or for a read of another ID within that margin
+       of the write-back of X. The reads of the write's ID must return the
+       line from before the write. The write's B must come within 42 cycles
+       of the last READ_DATA of the older reads. Both builds fail the cases
+       with a write of ID 3 (see the known issues).
    * - other writes beside reads of one line
      - top_younger_write_rate_small, _mid
      - four reads of a line wait at the home, and a write of ID 7 waits

@@ -186,6 +186,17 @@ class iocb_younger_test extends iocb_sweep_test;
       env.fail($sformatf("%s: %0d B of ID %0h after the release, expected %0d", where, seen, id, total));
   endfunction
 
+  // A read of another ID may wait at the home until the write-back of its
+  // line, and then needs one line of beats and the margin.
+  function int bound_after_write_back(iocb_axi_burst read, int start);
+    port_event accept = read_accept(read, start);
+    port_event back = first(PORT_WRITE_BACK, read.addr >> 6, start);
+    int        bound = read_bound();
+    if (accept != null && back != null && back.cycle - accept.cycle + line_beats() + READ_MARGIN > bound)
+      bound = back.cycle - accept.cycle + line_beats() + READ_MARGIN;
+    return bound;
+  endfunction
+
   function void release_grant(bit [41:0] line);
     env.home.grant_line_at(line, now() + 1);
   endfunction
@@ -260,9 +271,10 @@ endclass
 
 // READ, THEN WRITES OF ANOTHER STREAM
 // As above with the writes from ID 5, or from ID 3 with ID-based ordering
-// and another tag. A read of another ID counts only when its line was
-// allocated before the write's, so the writes of ID 5 are sent after the
-// read request has left, which shows the read's line allocated.
+// and another tag. A write of another ID may take ownership while the read
+// is outstanding, so that read may wait for its write-back (H4) and is
+// bounded from it, with the data left to the scoreboard. A write of the
+// read's ID on another tag is held to the same-ID checks.
 class iocb_test_younger_other_stream extends iocb_younger_test;
   localparam int OTHER_ID = 0;
   localparam int OTHER_TAG = 1;
@@ -307,8 +319,6 @@ class iocb_test_younger_other_stream extends iocb_younger_test;
     env.home.grant_line_at(held_line, NEVER);
     env.send(read);
     wait_accepted(read, start);
-    if (variant == OTHER_ID)
-      wait_port(PORT_READ_REQUEST, read_line, start, $sformatf("%s: the read request of line %h", where, read_line));
     env.wait_cycles(gap);
     env.send(held);
     env.send(write);
@@ -318,8 +328,15 @@ class iocb_test_younger_other_stream extends iocb_younger_test;
     release_grant(held_line);
     wait_quiet_bounded($sformatf("the end of %s", where));
 
-    check_read(read, start, read_bound(), where);
-    check_before_write(read, old_data, where);
+    if (variant == OTHER_ID) begin
+      int bound = bound_after_write_back(read, start);
+      $display("younger_other_stream: gap %0d, partial %0d, read of another ID took %0d cycles, bound %0d", gap,
+               partial, latency_of(read, start), bound);
+      check_read(read, start, bound, where);
+    end else begin
+      check_read(read, start, read_bound(), where);
+      check_before_write(read, old_data, where);
+    end
     check_b_after(write_id, 2, released, where);
   endtask
 endclass
@@ -508,11 +525,12 @@ class iocb_test_younger_data_edge extends iocb_younger_test;
 endclass
 
 // READS OF ONE LINE, THEN A WRITE
-// Four reads of line X (IDs 3, 4, 3 and 5), then a write of X once all four
-// requests have left, so every read's line is allocated first. In two
-// variants reads of X from ID 6 keep coming every 16 cycles after the
-// write. The older reads must return the line from before the write, and
-// the write's B must come within the write margin of their last READ_DATA.
+// Four reads of line X (IDs 3, 4, 3 and 5), then a write of X from ID 3 or
+// ID 7 once all four requests have left. In two variants reads of X from ID
+// 6 keep coming every 16 cycles after the write. Older reads of the write's
+// ID must return the line from before the write. Reads of other IDs may
+// wait for the write-back (H4). The write's B must come within the write
+// margin of the last READ_DATA of the older reads.
 class iocb_test_younger_many_reads extends iocb_younger_test;
   localparam int LATER_READS = 30;
   localparam int LATER_SPACING = 16;
@@ -566,6 +584,7 @@ class iocb_test_younger_many_reads extends iocb_younger_test;
     foreach (reads[n]) begin
       port_event last = null;
       int        count = 0;
+      int        bound = read_bound() + n * line_beats();
       id_seen[reads_ids[n]] = id_seen.exists(reads_ids[n]) ? id_seen[reads_ids[n]] + 1 : 1;
       foreach (port_log[k]) begin
         if (port_log[k].kind != PORT_R_LAST || port_log[k].id != reads_ids[n] || port_log[k].cycle < start) continue;
@@ -580,11 +599,16 @@ class iocb_test_younger_many_reads extends iocb_younger_test;
         continue;
       end
       note_latency(last.cycle - accepts[n].cycle);
-      check_before_write(reads[n], old_data, $sformatf("%s, read %0d", where, n));
-      if (last.cycle - accepts[n].cycle > read_bound() + n * line_beats())
+      if (reads_ids[n] == write_id) begin
+        check_before_write(reads[n], old_data, $sformatf("%s, read %0d", where, n));
+      end else begin
+        port_event back = first(PORT_WRITE_BACK, line, start);
+        if (back != null && back.cycle - accepts[n].cycle + (n + 1) * line_beats() + READ_MARGIN > bound)
+          bound = back.cycle - accepts[n].cycle + (n + 1) * line_beats() + READ_MARGIN;
+      end
+      if (last.cycle - accepts[n].cycle > bound)
         env.fail($sformatf("%s: read %0d (ID %0h) of line %h took %0d cycles, above the bound of %0d (line events%s)",
-                           where, n, reads_ids[n], line, last.cycle - accepts[n].cycle, read_bound() + n * line_beats(),
-                           timeline(line, start)));
+                           where, n, reads_ids[n], line, last.cycle - accepts[n].cycle, bound, timeline(line, start)));
     end
 
     // WRITE BEHIND THEM
