@@ -261,37 +261,16 @@ module iocb_read_tracker #(
       .head_index(free_head_index)
   );
 
-  // OWN COMMITS
+  // OWN COMMITS AND ATOMICS
   // The compare runs a cycle after wt_commit. A read sent up to the commit
   // cycle is then watched already, and one sent later is held by the home
-  // until the write-back arrives.
-  reg commit_valid_reg;
-  reg [LINE_ADDR_WIDTH-1:0] commit_line_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_valid_reg <= 1'b0;
-      commit_line_reg  <= {LINE_ADDR_WIDTH{1'b0}};
-    end else begin
-      commit_valid_reg <= wt_commit_valid;
-      commit_line_reg  <= wt_commit_line;
-    end
-  end
-
-  // Watched reads of an atomic's line are marked when its ATOMIC message
-  // leaves, one cycle later, as for a commit.
-  reg atomic_sent_valid_reg;
-  reg [LINE_ADDR_WIDTH-1:0] atomic_sent_line_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      atomic_sent_valid_reg <= 1'b0;
-      atomic_sent_line_reg  <= {LINE_ADDR_WIDTH{1'b0}};
-    end else begin
-      atomic_sent_valid_reg <= atomic_sent_valid;
-      atomic_sent_line_reg  <= atomic_sent_line;
-    end
-  end
+  // until the write-back arrives. Watched reads of an atomic's line are
+  // marked the same way when its ATOMIC message leaves. Both lines are
+  // copied per group of entries with the allocation below.
+  wire [ALLOC_GROUPS-1:0] commit_valid_reg;
+  wire [ALLOC_GROUPS*LINE_ADDR_WIDTH-1:0] commit_line_reg;
+  wire [ALLOC_GROUPS-1:0] atomic_sent_valid_reg;
+  wire [ALLOC_GROUPS*LINE_ADDR_WIDTH-1:0] atomic_sent_line_reg;
 
   // REQUEST REGISTER CONTROL
   reg rreq_valid_reg;
@@ -311,48 +290,74 @@ module iocb_read_tracker #(
   assign bypass_open = rreq_free & ~pick_valid;
   assign bypass_load = bypass_open & alloc_can_send;
 
-  // ALLOCATION COPIES
+  // GROUP COPIES
   // The entries take an allocation one cycle late from a copy per group of
   // 16, so no allocation field fans out from one register to every entry.
   // The bypass decision goes with it, and the own-commit and ATOMIC compares
-  // of that cycle are made on the copied line.
-  reg [ALLOC_GROUPS-1:0] alloc_valid_reg;
-  reg [ALLOC_GROUPS*RT_INDEX_WIDTH-1:0] alloc_index_reg;
-  reg [ALLOC_GROUPS*LINE_ADDR_WIDTH-1:0] alloc_line_reg;
-  reg [ALLOC_GROUPS*IOCB_HOME_WIDTH-1:0] alloc_home_reg;
-  reg [ALLOC_GROUPS*IOCB_OPCODE_WIDTH-1:0] alloc_opcode_reg;
-  reg [ALLOC_GROUPS*IOCB_RTYPE_WIDTH-1:0] alloc_rtype_reg;
-  reg [ALLOC_GROUPS-1:0] alloc_nosnoop_reg;
-  reg [ALLOC_GROUPS-1:0] alloc_sent_reg;
-  reg [ALLOC_GROUPS-1:0] alloc_passed_reg;
-  reg [ALLOC_GROUPS*ID_WIDTH-1:0] alloc_id_reg;
-  reg [ALLOC_GROUPS*IOCB_TAG_WIDTH-1:0] alloc_tag_reg;
+  // of that cycle are made on the copied line. Every copy is a kept
+  // iocb_copy_reg, because synthesis would merge plain flops with equal
+  // inputs back into one register.
+  localparam ALLOC_FIELD_WIDTH = RT_INDEX_WIDTH + LINE_ADDR_WIDTH + IOCB_HOME_WIDTH +
+      IOCB_OPCODE_WIDTH + IOCB_RTYPE_WIDTH + 3 + ID_WIDTH + IOCB_TAG_WIDTH;
+
+  wire [ALLOC_GROUPS-1:0] alloc_valid_reg;
+  wire [ALLOC_GROUPS*RT_INDEX_WIDTH-1:0] alloc_index_reg;
+  wire [ALLOC_GROUPS*LINE_ADDR_WIDTH-1:0] alloc_line_reg;
+  wire [ALLOC_GROUPS*IOCB_HOME_WIDTH-1:0] alloc_home_reg;
+  wire [ALLOC_GROUPS*IOCB_OPCODE_WIDTH-1:0] alloc_opcode_reg;
+  wire [ALLOC_GROUPS*IOCB_RTYPE_WIDTH-1:0] alloc_rtype_reg;
+  wire [ALLOC_GROUPS-1:0] alloc_nosnoop_reg;
+  wire [ALLOC_GROUPS-1:0] alloc_sent_reg;
+  wire [ALLOC_GROUPS-1:0] alloc_passed_reg;
+  wire [ALLOC_GROUPS*ID_WIDTH-1:0] alloc_id_reg;
+  wire [ALLOC_GROUPS*IOCB_TAG_WIDTH-1:0] alloc_tag_reg;
 
   genvar group;
   generate
-    for (group = 0; group < ALLOC_GROUPS; group = group + 1) begin : g_alloc_group
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          alloc_valid_reg[group] <= 1'b0;
-        end else begin
-          alloc_valid_reg[group] <= rt_alloc_valid;
-        end
-      end
+    for (group = 0; group < ALLOC_GROUPS; group = group + 1) begin : g_group
+      iocb_copy_reg #(
+          .WIDTH(3),
+          .RESET(1)
+      ) u_flag_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({rt_alloc_valid, wt_commit_valid, atomic_sent_valid}),
+          .q({alloc_valid_reg[group], commit_valid_reg[group], atomic_sent_valid_reg[group]})
+      );
 
-      always @(posedge clk) begin
-        if (rt_alloc_valid) begin
-          alloc_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] <= free_head_index;
-          alloc_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= rt_alloc_line;
-          alloc_home_reg[group*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH] <= alloc_home;
-          alloc_opcode_reg[group*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH] <= rt_alloc_opcode;
-          alloc_rtype_reg[group*IOCB_RTYPE_WIDTH+:IOCB_RTYPE_WIDTH] <= rt_alloc_rtype;
-          alloc_nosnoop_reg[group] <= rt_alloc_nosnoop;
-          alloc_sent_reg[group] <= bypass_load;
-          alloc_passed_reg[group] <= alloc_order_point;
-          alloc_id_reg[group*ID_WIDTH+:ID_WIDTH] <= rt_alloc_id;
-          alloc_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] <= rt_alloc_tag;
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(ALLOC_FIELD_WIDTH),
+          .RESET(0)
+      ) u_alloc_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(rt_alloc_valid),
+          .d({free_head_index, rt_alloc_line, alloc_home, rt_alloc_opcode, rt_alloc_rtype,
+              rt_alloc_nosnoop, bypass_load, alloc_order_point, rt_alloc_id, rt_alloc_tag}),
+          .q({alloc_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH],
+              alloc_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH],
+              alloc_home_reg[group*IOCB_HOME_WIDTH+:IOCB_HOME_WIDTH],
+              alloc_opcode_reg[group*IOCB_OPCODE_WIDTH+:IOCB_OPCODE_WIDTH],
+              alloc_rtype_reg[group*IOCB_RTYPE_WIDTH+:IOCB_RTYPE_WIDTH],
+              alloc_nosnoop_reg[group],
+              alloc_sent_reg[group],
+              alloc_passed_reg[group],
+              alloc_id_reg[group*ID_WIDTH+:ID_WIDTH],
+              alloc_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]})
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(2 * LINE_ADDR_WIDTH),
+          .RESET(0)
+      ) u_line_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({wt_commit_line, atomic_sent_line}),
+          .q({commit_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH],
+              atomic_sent_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]})
+      );
     end
   endgenerate
 
@@ -365,12 +370,20 @@ module iocb_read_tracker #(
       wire alloc_hit;
       wire [LINE_ADDR_WIDTH-1:0] alloc_line;
       wire alloc_mark;
+      wire commit_valid;
+      wire [LINE_ADDR_WIDTH-1:0] commit_line;
+      wire atomic_valid;
+      wire [LINE_ADDR_WIDTH-1:0] atomic_line;
 
+      assign commit_valid = commit_valid_reg[GROUP];
+      assign commit_line = commit_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
+      assign atomic_valid = atomic_sent_valid_reg[GROUP];
+      assign atomic_line = atomic_sent_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
       assign alloc_hit = alloc_valid_reg[GROUP] &
           (alloc_index_reg[GROUP*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] == TRACKER_INDEX);
       assign alloc_line = alloc_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH];
-      assign alloc_mark = (commit_valid_reg & (alloc_line == commit_line_reg)) |
-          (atomic_sent_valid_reg & (alloc_line == atomic_sent_line_reg));
+      assign alloc_mark = (commit_valid & (alloc_line == commit_line)) |
+          (atomic_valid & (alloc_line == atomic_line));
 
       iocb_read_tracker_entry #(
           .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
@@ -393,8 +406,8 @@ module iocb_read_tracker #(
           .send_valid(pick_load & pick_grant[tracker]),
           .sent_valid(rreq_sent & (rreq_index_reg == TRACKER_INDEX)),
           .mark(snp_mark[tracker] | atomic_mark[tracker]),
-          .commit_valid(commit_valid_reg),
-          .commit_line(commit_line_reg),
+          .commit_valid(commit_valid),
+          .commit_line(commit_line),
           .rsp_valid(s_rrsp_valid & (s_rrsp_index == TRACKER_INDEX)),
           .rsp_opcode(s_rrsp_opcode),
           .rsp_error(s_rrsp_error),
@@ -434,8 +447,8 @@ module iocb_read_tracker #(
           .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH])
       );
 
-      assign atomic_mark[tracker] = atomic_sent_valid_reg &
-          (rt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] == atomic_sent_line_reg);
+      assign atomic_mark[tracker] = atomic_valid &
+          (rt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] == atomic_line);
     end
   endgenerate
 
