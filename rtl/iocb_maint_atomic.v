@@ -188,33 +188,44 @@ module iocb_maint_atomic #(
   // SLOT WRITES
   // Each group of 16 slots takes an allocation from its own copy of the
   // device flags and indices, so no flop drives the write of every slot.
+  // The copies are kept iocb_copy_reg instances, because synthesis would
+  // merge plain flops with equal inputs back into one register.
   localparam GROUP_SLOTS = 16;
   localparam QUEUE_GROUPS = (DEVICE_DEPTH + GROUP_SLOTS - 1) / GROUP_SLOTS;
 
-  reg [QUEUE_GROUPS-1:0] group_write_device_reg;
-  reg [QUEUE_GROUPS-1:0] group_read_device_reg;
-  reg [QUEUE_GROUPS*WT_INDEX_WIDTH-1:0] group_write_index_reg;
-  reg [QUEUE_GROUPS*RT_INDEX_WIDTH-1:0] group_read_index_reg;
+  wire [QUEUE_GROUPS-1:0] group_write_device_reg;
+  wire [QUEUE_GROUPS-1:0] group_read_device_reg;
+  wire [QUEUE_GROUPS*WT_INDEX_WIDTH-1:0] group_write_index_reg;
+  wire [QUEUE_GROUPS*RT_INDEX_WIDTH-1:0] group_read_index_reg;
 
   genvar group;
   genvar slot;
 
   generate
     for (group = 0; group < QUEUE_GROUPS; group = group + 1) begin : g_queue_group
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          group_write_device_reg[group] <= 1'b0;
-          group_read_device_reg[group]  <= 1'b0;
-        end else begin
-          group_write_device_reg[group] <= wt_alloc_valid && wt_alloc_rtype == IOCB_RTYPE_DEVICE;
-          group_read_device_reg[group]  <= rt_alloc_valid && rt_alloc_rtype == IOCB_RTYPE_DEVICE;
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(2),
+          .RESET(1)
+      ) u_flag_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({wt_alloc_valid && wt_alloc_rtype == IOCB_RTYPE_DEVICE,
+              rt_alloc_valid && rt_alloc_rtype == IOCB_RTYPE_DEVICE}),
+          .q({group_write_device_reg[group], group_read_device_reg[group]})
+      );
 
-      always @(posedge clk) begin
-        group_write_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] <= wt_alloc_index;
-        group_read_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH]  <= rt_alloc_index;
-      end
+      iocb_copy_reg #(
+          .WIDTH(WT_INDEX_WIDTH + RT_INDEX_WIDTH),
+          .RESET(0)
+      ) u_index_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({wt_alloc_index, rt_alloc_index}),
+          .q({group_write_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH],
+              group_read_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH]})
+      );
     end
 
     for (slot = 0; slot < DEVICE_DEPTH; slot = slot + 1) begin : g_slot

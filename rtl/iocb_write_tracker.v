@@ -382,22 +382,23 @@ module iocb_write_tracker #(
   // cannot drive every entry in a cycle. A group copy loads only for an
   // answer to its group, so an entry acts on an answer one cycle after the
   // port. The tick is delayed with them, so an answer in the cycle of a tick
-  // still wins.
+  // still wins. Every copy is a kept iocb_copy_reg, because synthesis would
+  // merge plain flops with equal inputs back into one register.
   localparam ANSWER_LANES = (WRITE_TRACKERS < 16) ? WRITE_TRACKERS : 16;
   localparam ANSWER_GROUPS = (WRITE_TRACKERS + ANSWER_LANES - 1) / ANSWER_LANES;
   localparam LANE_WIDTH = $clog2(ANSWER_LANES);
 
-  reg [ANSWER_GROUPS-1:0] group_rsp_valid_reg;
-  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_rsp_lane_reg;
-  reg [ANSWER_GROUPS*IOCB_FAB_OPCODE_WIDTH-1:0] group_rsp_opcode_reg;
-  reg [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_rsp_error_reg;
-  reg [ANSWER_GROUPS-1:0] group_dat_valid_reg;
-  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_dat_lane_reg;
-  reg [ANSWER_GROUPS-1:0] group_dat_poison_reg;
-  reg [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_dat_error_reg;
-  reg [ANSWER_GROUPS-1:0] group_regrant_valid_reg;
-  reg [ANSWER_GROUPS*LANE_WIDTH-1:0] group_regrant_lane_reg;
-  reg answer_tick_reg;
+  wire [ANSWER_GROUPS-1:0] group_rsp_valid_reg;
+  wire [ANSWER_GROUPS*LANE_WIDTH-1:0] group_rsp_lane_reg;
+  wire [ANSWER_GROUPS*IOCB_FAB_OPCODE_WIDTH-1:0] group_rsp_opcode_reg;
+  wire [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_rsp_error_reg;
+  wire [ANSWER_GROUPS-1:0] group_dat_valid_reg;
+  wire [ANSWER_GROUPS*LANE_WIDTH-1:0] group_dat_lane_reg;
+  wire [ANSWER_GROUPS-1:0] group_dat_poison_reg;
+  wire [ANSWER_GROUPS*IOCB_FAB_ERROR_WIDTH-1:0] group_dat_error_reg;
+  wire [ANSWER_GROUPS-1:0] group_regrant_valid_reg;
+  wire [ANSWER_GROUPS*LANE_WIDTH-1:0] group_regrant_lane_reg;
+  wire [ANSWER_GROUPS-1:0] group_tick_reg;
   reg [WT_INDEX_WIDTH-1:0] answer_index_reg;  // for the device completion
 
   genvar group;
@@ -422,43 +423,55 @@ module iocb_write_tracker #(
             (s_wregrant_index[WT_INDEX_WIDTH-1:LANE_WIDTH] == GROUP_NUMBER);
       end
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          group_rsp_valid_reg[group] <= 1'b0;
-          group_dat_valid_reg[group] <= 1'b0;
-          group_regrant_valid_reg[group] <= 1'b0;
-        end else begin
-          group_rsp_valid_reg[group] <= rsp_here;
-          group_dat_valid_reg[group] <= dat_here;
-          group_regrant_valid_reg[group] <= regrant_here;
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(4),
+          .RESET(1)
+      ) u_flag_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({rsp_here, dat_here, regrant_here, timeout_tick}),
+          .q({group_rsp_valid_reg[group], group_dat_valid_reg[group],
+              group_regrant_valid_reg[group], group_tick_reg[group]})
+      );
 
-      always @(posedge clk) begin
-        if (rsp_here) begin
-          group_rsp_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wrsp_index[LANE_WIDTH-1:0];
-          group_rsp_opcode_reg[group*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH] <= s_wrsp_opcode;
-          group_rsp_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH] <= s_wrsp_error;
-        end
-        if (dat_here) begin
-          group_dat_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wdat_index[LANE_WIDTH-1:0];
-          group_dat_poison_reg[group] <= s_wdat_poison;
-          group_dat_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH] <= s_wdat_error;
-        end
-        if (regrant_here) begin
-          group_regrant_lane_reg[group*LANE_WIDTH+:LANE_WIDTH] <= s_wregrant_index[LANE_WIDTH-1:0];
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(LANE_WIDTH + IOCB_FAB_OPCODE_WIDTH + IOCB_FAB_ERROR_WIDTH),
+          .RESET(0)
+      ) u_rsp_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(rsp_here),
+          .d({s_wrsp_index[LANE_WIDTH-1:0], s_wrsp_opcode, s_wrsp_error}),
+          .q({group_rsp_lane_reg[group*LANE_WIDTH+:LANE_WIDTH],
+              group_rsp_opcode_reg[group*IOCB_FAB_OPCODE_WIDTH+:IOCB_FAB_OPCODE_WIDTH],
+              group_rsp_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH]})
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(LANE_WIDTH + 1 + IOCB_FAB_ERROR_WIDTH),
+          .RESET(0)
+      ) u_dat_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(dat_here),
+          .d({s_wdat_index[LANE_WIDTH-1:0], s_wdat_poison, s_wdat_error}),
+          .q({group_dat_lane_reg[group*LANE_WIDTH+:LANE_WIDTH], group_dat_poison_reg[group],
+              group_dat_error_reg[group*IOCB_FAB_ERROR_WIDTH+:IOCB_FAB_ERROR_WIDTH]})
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(LANE_WIDTH),
+          .RESET(0)
+      ) u_regrant_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(regrant_here),
+          .d(s_wregrant_index[LANE_WIDTH-1:0]),
+          .q(group_regrant_lane_reg[group*LANE_WIDTH+:LANE_WIDTH])
+      );
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      answer_tick_reg <= 1'b0;
-    end else begin
-      answer_tick_reg <= timeout_tick;
-    end
-  end
 
   always @(posedge clk) begin
     if (s_wrsp_valid) begin
@@ -528,7 +541,7 @@ module iocb_write_tracker #(
           .report_timeout(report_timeout[tracker]),
           .report_protocol(report_protocol[tracker]),
           .report_protocol_data(report_protocol_data[tracker]),
-          .timeout_tick(answer_tick_reg),
+          .timeout_tick(group_tick_reg[GROUP]),
           .busy(wt_busy[tracker]),
           .line(wt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
           .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),

@@ -7,6 +7,7 @@ rtl/common/iocb_popcount.v
 rtl/common/iocb_onehot_encoder.v
 rtl/common/iocb_free_list.v
 rtl/common/iocb_ram_1r1w.v
+rtl/common/iocb_copy_reg.v
 rtl/iocb_write_tracker_entry.v
 rtl/iocb_write_tracker_report.v
 rtl/iocb_write_tracker_request.v
