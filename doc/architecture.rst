@@ -371,6 +371,13 @@ where ``m_wb_ready`` is high, because the port's ready depends on
 error, and the line result and poison come from the grant in effect at
 commit.
 
+The registered pick commits on ``pick_go``, which carries ``wt_may_commit``
+and so settles late in the cycle. The full picker therefore runs twice, once
+with the registered pick among its requests and once without it, and
+``pick_go`` only selects between the two results. The chain successor is
+looked up for the held write, the registered successor and the pick before
+the decision in the same way.
+
 Measured in the unit testbench, the commit rate is 1.00 per cycle with grants
 returned youngest first at every build, for full lines, partial lines,
 non-coherent and no-snoop writes.
@@ -648,6 +655,13 @@ source module is built several ways). The ordering table entries
 get their own index on a tied port, so one write entry module serves every
 row. The read entries are under the size limit and are flattened into the
 ordering table, which is then the largest ABC run.
+
+A register that is copied per group of rows is an instance of
+``iocb_copy_reg``, which keeps its boundary at any size. Yosys merges flops
+with equal inputs inside one module, so copies written as plain registers
+came out of synthesis as one register again. The read tracker's allocation,
+commit line and ATOMIC line, the write tracker's answers and timeout tick,
+and the device queue's allocation are copied this way.
 
 No path is optimized across a kept boundary, and ABC maps each module as if
 its inputs arrived with the clock. A path through several units therefore
@@ -1737,7 +1751,7 @@ Each of these comes from one register of the fabric port, so the write
 tracker registers them again before they reach its entries. Every group of
 16 trackers has its own copy of the ``wrsp``, ``wregrant`` and ``wdat``
 control fields, loaded only for an answer to that group, and the timeout tick
-is registered with them. An entry therefore takes an answer one cycle after
+is copied per group with them. An entry therefore takes an answer one cycle after
 the port. The grant data itself is written into the grant data RAM in the
 port cycle, under ``data_expected``, which leaves out a tracker that takes
 another answer in that cycle. A device write retires two cycles after its
@@ -1772,7 +1786,10 @@ straight from ``rt_alloc`` to the request register. The entries are written
 one cycle later from a copy of the allocation per group of 16, together with
 that bypass decision and the own-commit and ATOMIC compares of that cycle, so
 no allocation field is broadcast from one register to every entry. The
-own-commit compare runs one cycle after ``wt_commit``. ``rt_ready`` is set when a line's final data is in the read
+own-commit compare runs one cycle after ``wt_commit``, and the ATOMIC compare
+one cycle after ``atomic_sent``. Each group of 16 entries compares against its
+own copy of those lines, registered with its allocation copy.
+``rt_ready`` is set when a line's final data is in the read
 data RAM, its ordering point has passed and no replay is pending.
 ``rt_resp_flat`` and ``rt_poison`` qualify it. The reorder unit reads one AXI
 beat per cycle through ``rdata_read`` (one-cycle latency) and frees the

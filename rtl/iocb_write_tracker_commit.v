@@ -169,20 +169,26 @@ module iocb_write_tracker_commit #(
   end
 
   // CHAIN SUCCESSOR
+  // The successor of each candidate is looked up before the decision, so
+  // pick_go, which carries wt_may_commit, only selects among them.
+  wire [WT_INDEX_WIDTH-1:0] held_target;
+  wire [WT_INDEX_WIDTH-1:0] continuation_target;
+  wire [WT_INDEX_WIDTH-1:0] pick_target;
+  wire early_hit;
+  wire [WT_INDEX_WIDTH-1:0] early_target;
   wire chain_hit;
-  reg [WT_INDEX_WIDTH-1:0] chain_target;
-  integer select;
+  wire [WT_INDEX_WIDTH-1:0] chain_target;
+  wire [WRITE_TRACKERS-1:0] chain_target_onehot;
 
-  assign chain_hit = |(chain_valid & commit_onehot);
+  assign held_target = chain_index_flat[held_index*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  assign continuation_target = chain_index_flat[continuation_index_reg*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  assign pick_target = chain_index_flat[pick_index_reg*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
 
-  always @* begin
-    chain_target = {WT_INDEX_WIDTH{1'b0}};
-    for (select = 0; select < WRITE_TRACKERS; select = select + 1) begin
-      chain_target = chain_target |
-          (chain_index_flat[select*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] &
-           {WT_INDEX_WIDTH{commit_onehot[select]}});
-    end
-  end
+  assign early_hit = held_go ? chain_valid[held_index] : chain_valid[continuation_index_reg];
+  assign early_target = held_go ? held_target : continuation_target;
+  assign chain_hit = pick_go ? chain_valid[pick_index_reg] : early_hit;
+  assign chain_target = pick_go ? pick_target : early_target;
+  assign chain_target_onehot = pick_go ? decode(pick_target) : decode(early_target);
 
   // The successor is kept while a held commit or a full write-back queue
   // delays it, and dropped once it is no longer granted. It then reaches
@@ -199,7 +205,7 @@ module iocb_write_tracker_commit #(
     end else if (commit_valid && chain_hit) begin
       continuation_valid_reg <= 1'b1;
       continuation_index_reg <= chain_target;
-      continuation_onehot_reg <= decode(chain_target);
+      continuation_onehot_reg <= chain_target_onehot;
     end else if (!continuation_keep) begin
       continuation_valid_reg <= 1'b0;
     end
@@ -207,32 +213,66 @@ module iocb_write_tracker_commit #(
 
   // FULL PICKER
   // Starts new chains among granted writes that may commit. The pick is
-  // registered and checked again when it is used.
+  // registered and checked again when it is used. A write that commits now
+  // is left out. A held or chain commit is known early, but the registered
+  // pick commits on pick_go, which is late, so the picker runs once with
+  // the registered pick and once without it, and pick_go selects.
+  wire [WRITE_TRACKERS-1:0] release_onehot;
+  wire [WRITE_TRACKERS-1:0] early_onehot;
   wire [WRITE_TRACKERS-1:0] pick_request;
+  wire [WRITE_TRACKERS-1:0] pick_request_after;
+  wire [WRITE_TRACKERS-1:0] stay_grant;
+  wire [WRITE_TRACKERS-1:0] after_grant;
+  wire stay_any;
+  wire after_any;
+  wire [WT_INDEX_WIDTH-1:0] stay_index;
+  wire [WT_INDEX_WIDTH-1:0] after_index;
   wire [WRITE_TRACKERS-1:0] pick_grant;
   wire pick_any;
   wire [WT_INDEX_WIDTH-1:0] pick_index;
-  wire [WRITE_TRACKERS-1:0] release_onehot;
 
   assign release_onehot = decode(release_index) & {WRITE_TRACKERS{release_valid}};
-  assign pick_request = granted & may_commit & ~parked_reg & ~commit_onehot & ~release_onehot &
+  assign early_onehot = held_go ? held_onehot :
+      continuation_go ? continuation_onehot_reg : {WRITE_TRACKERS{1'b0}};
+  assign pick_request = granted & may_commit & ~parked_reg & ~early_onehot & ~release_onehot &
       ~continuation_mask;
+  assign pick_request_after = pick_request & ~pick_onehot_reg;
 
   iocb_priority_picker #(
       .N(WRITE_TRACKERS),
       .GROUP(PICK_GROUP)
   ) u_picker (
       .request(pick_request),
-      .grant(pick_grant),
-      .valid(pick_any)
+      .grant(stay_grant),
+      .valid(stay_any)
   );
 
   iocb_onehot_encoder #(
       .N(WRITE_TRACKERS)
   ) u_pick_encoder (
-      .onehot(pick_grant),
-      .index(pick_index)
+      .onehot(stay_grant),
+      .index(stay_index)
   );
+
+  iocb_priority_picker #(
+      .N(WRITE_TRACKERS),
+      .GROUP(PICK_GROUP)
+  ) u_after_picker (
+      .request(pick_request_after),
+      .grant(after_grant),
+      .valid(after_any)
+  );
+
+  iocb_onehot_encoder #(
+      .N(WRITE_TRACKERS)
+  ) u_after_encoder (
+      .onehot(after_grant),
+      .index(after_index)
+  );
+
+  assign pick_grant = pick_go ? after_grant : stay_grant;
+  assign pick_any = pick_go ? after_any : stay_any;
+  assign pick_index = pick_go ? after_index : stay_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
