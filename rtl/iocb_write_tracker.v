@@ -332,6 +332,7 @@ module iocb_write_tracker #(
   // per cycle. The pick is registered and checked again when it is used.
   reg atomic_pick_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] atomic_pick_index_reg;
+  wire [WRITE_TRACKERS-1:0] atomic_grant;
   wire atomic_any;
   wire [WT_INDEX_WIDTH-1:0] atomic_index;
   wire atomic_valid;
@@ -780,56 +781,21 @@ module iocb_write_tracker #(
     end
   end
 
-  // An atomic that issues now is left out of the next pick. The issue
-  // decision carries wt_may_commit and settles late, so the picker runs
-  // with and without the registered pick and the decision selects. A device
-  // write is never atomic_ready, so its issue needs no exclusion.
-  wire atomic_issue;
-  wire [WRITE_TRACKERS-1:0] atomic_pick_onehot;
-  wire [WRITE_TRACKERS-1:0] atomic_stay_grant;
-  wire [WRITE_TRACKERS-1:0] atomic_after_grant;
-  wire atomic_stay_any;
-  wire atomic_after_any;
-  wire [WT_INDEX_WIDTH-1:0] atomic_stay_index;
-  wire [WT_INDEX_WIDTH-1:0] atomic_after_index;
-
-  assign atomic_issue = device_issue_valid & ~device_valid;
-  assign atomic_pick_onehot = {{(WRITE_TRACKERS - 1) {1'b0}}, 1'b1} << atomic_pick_index_reg;
-
   iocb_priority_picker #(
       .N(WRITE_TRACKERS),
       .GROUP(PICK_GROUP)
   ) u_atomic_picker (
-      .request(atomic_ready),
-      .grant(atomic_stay_grant),
-      .valid(atomic_stay_any)
+      .request(atomic_ready & ~device_issue_onehot),
+      .grant(atomic_grant),
+      .valid(atomic_any)
   );
 
   iocb_onehot_encoder #(
       .N(WRITE_TRACKERS)
   ) u_atomic_encoder (
-      .onehot(atomic_stay_grant),
-      .index(atomic_stay_index)
+      .onehot(atomic_grant),
+      .index(atomic_index)
   );
-
-  iocb_priority_picker #(
-      .N(WRITE_TRACKERS),
-      .GROUP(PICK_GROUP)
-  ) u_atomic_after_picker (
-      .request(atomic_ready & ~atomic_pick_onehot),
-      .grant(atomic_after_grant),
-      .valid(atomic_after_any)
-  );
-
-  iocb_onehot_encoder #(
-      .N(WRITE_TRACKERS)
-  ) u_atomic_after_encoder (
-      .onehot(atomic_after_grant),
-      .index(atomic_after_index)
-  );
-
-  assign atomic_any = atomic_issue ? atomic_after_any : atomic_stay_any;
-  assign atomic_index = atomic_issue ? atomic_after_index : atomic_stay_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
