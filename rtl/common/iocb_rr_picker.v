@@ -16,7 +16,7 @@ module iocb_rr_picker #(
   input wire clk;
   input wire rst_n;
   input wire [N-1:0] request;
-  input wire advance;  // the grant is taken
+  input wire advance;  // the grant is taken, only with valid
   output wire [N-1:0] grant;
   output wire valid;
   output wire [INDEX_WIDTH-1:0] index;
@@ -56,11 +56,31 @@ module iocb_rr_picker #(
   );
 
   // LAST GRANT
+  // The requests above the grant are exactly those with a request of the
+  // same pick below them. The mask is therefore a prefix OR of the picked
+  // requests, which runs beside the pickers instead of after the encoder.
+  function automatic [N-1:0] any_below;
+    input [N-1:0] bits;
+    reg [N-1:0] below;
+    integer shift;
+    begin
+      below = bits << 1;
+      for (shift = 1; shift < N; shift = shift * 2) begin
+        below = below | (below << shift);
+      end
+      any_below = below;
+    end
+  endfunction
+
+  wire [N-1:0] above_next;
+
+  assign above_next = upper_valid ? any_below(request & above_last_reg) : any_below(request);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       above_last_reg <= {N{1'b1}};
     end else if (advance) begin
-      above_last_reg <= {N{1'b1}} << index << 1;
+      above_last_reg <= above_next;
     end
   end
 
