@@ -56,9 +56,10 @@ module iocb_rr_picker #(
   );
 
   // LAST GRANT
-  // The requests above the grant are exactly those with a request of the
-  // same pick below them. The mask is therefore a prefix OR of the picked
-  // requests, which runs beside the pickers instead of after the encoder.
+  // The mask is a prefix OR of the one-hot grant, which is shallower than
+  // the encoder and a shift. It is not built from each picker's requests,
+  // because a select on upper_valid would then add to the fanout that
+  // already delays the grant and the index.
   function automatic [N-1:0] any_below;
     input [N-1:0] bits;
     reg [N-1:0] below;
@@ -74,7 +75,7 @@ module iocb_rr_picker #(
 
   wire [N-1:0] above_next;
 
-  assign above_next = upper_valid ? any_below(request & above_last_reg) : any_below(request);
+  assign above_next = any_below(grant);
 
   always @(posedge clk) begin
     if (!rst_n) begin
