@@ -16,7 +16,7 @@ module iocb_rr_picker #(
   input wire clk;
   input wire rst_n;
   input wire [N-1:0] request;
-  input wire advance;  // the grant is taken, only with valid
+  input wire advance;  // the grant is taken
   output wire [N-1:0] grant;
   output wire valid;
   output wire [INDEX_WIDTH-1:0] index;
@@ -56,32 +56,11 @@ module iocb_rr_picker #(
   );
 
   // LAST GRANT
-  // The mask is a prefix OR of the one-hot grant, which is shallower than
-  // the encoder and a shift. It is not built from each picker's requests,
-  // because a select on upper_valid would then add to the fanout that
-  // already delays the grant and the index.
-  function automatic [N-1:0] any_below;
-    input [N-1:0] bits;
-    reg [N-1:0] below;
-    integer shift;
-    begin
-      below = bits << 1;
-      for (shift = 1; shift < N; shift = shift * 2) begin
-        below = below | (below << shift);
-      end
-      any_below = below;
-    end
-  endfunction
-
-  wire [N-1:0] above_next;
-
-  assign above_next = any_below(grant);
-
   always @(posedge clk) begin
     if (!rst_n) begin
       above_last_reg <= {N{1'b1}};
     end else if (advance) begin
-      above_last_reg <= above_next;
+      above_last_reg <= {N{1'b1}} << index << 1;
     end
   end
 
