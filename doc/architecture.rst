@@ -1238,6 +1238,54 @@ the R list (``iocb_resp_rob_rlist``).
      - +1,103.0
      - 16 min
      - e9d993b
+   * - ``read_tracker``, commit and ATOMIC lines copied per group
+     - 224,114
+     - 31,427
+     - 18 x 128x64
+     - ``dev_go_index[4]`` to ``u_request_picker/above_last_reg[49]``
+     - +131.6
+     - 8 min
+     - 8006174
+   * - ``read_tracker``, round-robin mask from the picked requests
+     - 225,595
+     - 31,427
+     - 18 x 128x64
+     - ``dev_go_index[7]`` to the mask RAM read address
+     - +54.8
+     - 14 min
+     - 0add30a
+   * - ``read_tracker``, round-robin mask from the grant
+     - 225,430
+     - 31,427
+     - 18 x 128x64
+     - ``dev_go_index[4]`` to the mask RAM read address
+     - -94.8
+     - 12 min
+     - 0dafe3c
+   * - ``write_tracker``, kept answer copies, commit picker run twice
+     - 145,757
+     - 21,752
+     - 17 x 128x64
+     - ``wt_may_commit[39]`` to ``atomic_pick_index_reg[5]``
+     - +336.6
+     - 12 min
+     - e6109fa
+   * - ``write_tracker``, atomic picker run twice as well
+     - 146,247
+     - 21,752
+     - 17 x 128x64
+     - ``wt_may_commit[47]`` to the output ``wt_retire_valid``
+     - +301.8
+     - 8 min
+     - 09e2456
+   * - ``maint_atomic``, kept device queue copies
+     - 27,821
+     - 5,004
+     - 0
+     - ``wt_retire_index[3]`` to ``rt_go_index_reg[0]``
+     - +1,065.8
+     - 5 min
+     - 6f73974
 
 The fabric port's worst path counts the protocol errors of an inbound
 response, and its worst path into a flop of another kept module is +795.7 ps
@@ -1255,13 +1303,38 @@ maintenance unit was run before the restructured allocation pipeline reached
 it, and its worst path runs from a barrier allocation into a barrier's flag
 that its set of incomplete writes is empty.
 
-The write tracker falls short of the aim alone. Its worst path takes
-``wt_may_commit`` at the 600 ps port budget through the qualification of
-each tracker's commit request, a buffer chain that fans the result out to
-the 128 rows of the commit picker, the picker and the pick encoder into
-``u_commit/pick_index_reg``. The same input reaches ``wt_retire_valid`` at
-+260.9 ps and the atomic pick at +339.7 ps. Every other kept module of the
-unit has at least +450.8 ps.
+The read tracker missed the clock alone while ``commit_line_reg`` drove the
+own-commit compare of all 256 entries. With a copy of the line per group of
+16 entries it has +131.6 ps. Its worst path now takes ``dev_go_index`` at the
+port budget through the device turn decode, an entry's request, the request
+picker and its encoder into the picker's round-robin mask, and the same cone
+reaches the mask RAM's read address at +204.5 ps. We built the mask as a
+prefix OR twice, from the two pickers' requests and from the grant, and both
+runs were slower (see the table). The mapping grew a longer buffer tree on
+the upper picker's valid, which selects the grant, so the encoder and shift
+stay.
+
+The write tracker meets the aim alone since the commit picker runs twice. Its
+worst path takes ``wt_may_commit`` through the device write's ready check
+and the device issue decision into the atomic picker, which leaves out the
+atomic issued in that cycle. The commit pick has +386.2 ps and
+``wt_retire_valid`` +366.4 ps. Running the atomic picker twice in the same
+way gave +301.8 ps, because the issue decision then fanned out further and
+its buffer tree slowed ``wt_retire_valid`` and the commit pick. That change
+was reverted. Every other kept module of the unit has at least +450.8 ps.
+
+Every per-group copy is present in the netlists as its own instance of
+``iocb_copy_reg``:
+
+* read tracker, 16 groups of 174 flops (2,784),
+* write tracker, 8 groups of 25 flops (200),
+* maintenance unit, 24 groups of 17 flops (408).
+
+The maintenance unit has 393 flops more than before, so its plain group
+copies had been merged into one register. The write tracker's answer copies
+were never merged, because each group loads only for its own answers, and
+only its timeout tick gained copies. These runs were made one at a time, at a
+load average of 9 to 16.
 
 The reorder unit fell short of the aim in the R start pick. Its worst path
 ran from the picked tracker register (``picked_tracker_reg``), through the
