@@ -371,6 +371,13 @@ where ``m_wb_ready`` is high, because the port's ready depends on
 error, and the line result and poison come from the grant in effect at
 commit.
 
+The registered pick commits on ``pick_go``, which carries ``wt_may_commit``
+and so settles late in the cycle. The full picker therefore runs twice, once
+with the registered pick among its requests and once without it, and
+``pick_go`` only selects between the two results. The chain successor is
+looked up for the held write, the registered successor and the pick before
+the decision in the same way.
+
 Measured in the unit testbench, the commit rate is 1.00 per cycle with grants
 returned youngest first at every build, for full lines, partial lines,
 non-coherent and no-snoop writes.
@@ -648,6 +655,13 @@ source module is built several ways). The ordering table entries
 get their own index on a tied port, so one write entry module serves every
 row. The read entries are under the size limit and are flattened into the
 ordering table, which is then the largest ABC run.
+
+A register that is copied per group of rows is an instance of
+``iocb_copy_reg``, which keeps its boundary at any size. Yosys merges flops
+with equal inputs inside one module, so copies written as plain registers
+came out of synthesis as one register again. The read tracker's allocation,
+commit line and ATOMIC line, the write tracker's answers and timeout tick,
+and the device queue's allocation are copied this way.
 
 No path is optimized across a kept boundary, and ABC maps each module as if
 its inputs arrived with the clock. A path through several units therefore
@@ -1224,6 +1238,54 @@ the R list (``iocb_resp_rob_rlist``).
      - +1,103.0
      - 16 min
      - e9d993b
+   * - ``read_tracker``, commit and ATOMIC lines copied per group
+     - 224,114
+     - 31,427
+     - 18 x 128x64
+     - ``dev_go_index[4]`` to ``u_request_picker/above_last_reg[49]``
+     - +131.6
+     - 8 min
+     - 8006174
+   * - ``read_tracker``, round-robin mask from the picked requests
+     - 225,595
+     - 31,427
+     - 18 x 128x64
+     - ``dev_go_index[7]`` to the mask RAM read address
+     - +54.8
+     - 14 min
+     - 0add30a
+   * - ``read_tracker``, round-robin mask from the grant
+     - 225,430
+     - 31,427
+     - 18 x 128x64
+     - ``dev_go_index[4]`` to the mask RAM read address
+     - -94.8
+     - 12 min
+     - 0dafe3c
+   * - ``write_tracker``, kept answer copies, commit picker run twice
+     - 145,757
+     - 21,752
+     - 17 x 128x64
+     - ``wt_may_commit[39]`` to ``atomic_pick_index_reg[5]``
+     - +336.6
+     - 12 min
+     - e6109fa
+   * - ``write_tracker``, atomic picker run twice as well
+     - 146,247
+     - 21,752
+     - 17 x 128x64
+     - ``wt_may_commit[47]`` to the output ``wt_retire_valid``
+     - +301.8
+     - 8 min
+     - 09e2456
+   * - ``maint_atomic``, kept device queue copies
+     - 27,821
+     - 5,004
+     - 0
+     - ``wt_retire_index[3]`` to ``rt_go_index_reg[0]``
+     - +1,065.8
+     - 5 min
+     - 6f73974
 
 The fabric port's worst path counts the protocol errors of an inbound
 response, and its worst path into a flop of another kept module is +795.7 ps
@@ -1241,13 +1303,38 @@ maintenance unit was run before the restructured allocation pipeline reached
 it, and its worst path runs from a barrier allocation into a barrier's flag
 that its set of incomplete writes is empty.
 
-The write tracker falls short of the aim alone. Its worst path takes
-``wt_may_commit`` at the 600 ps port budget through the qualification of
-each tracker's commit request, a buffer chain that fans the result out to
-the 128 rows of the commit picker, the picker and the pick encoder into
-``u_commit/pick_index_reg``. The same input reaches ``wt_retire_valid`` at
-+260.9 ps and the atomic pick at +339.7 ps. Every other kept module of the
-unit has at least +450.8 ps.
+The read tracker missed the clock alone while ``commit_line_reg`` drove the
+own-commit compare of all 256 entries. With a copy of the line per group of
+16 entries it has +131.6 ps. Its worst path now takes ``dev_go_index`` at the
+port budget through the device turn decode, an entry's request, the request
+picker and its encoder into the picker's round-robin mask, and the same cone
+reaches the mask RAM's read address at +204.5 ps. We built the mask as a
+prefix OR twice, from the two pickers' requests and from the grant, and both
+runs were slower (see the table). The mapping grew a longer buffer tree on
+the upper picker's valid, which selects the grant, so the encoder and shift
+stay.
+
+The write tracker meets the aim alone since the commit picker runs twice. Its
+worst path takes ``wt_may_commit`` through the device write's ready check
+and the device issue decision into the atomic picker, which leaves out the
+atomic issued in that cycle. The commit pick has +386.2 ps and
+``wt_retire_valid`` +366.4 ps. Running the atomic picker twice in the same
+way gave +301.8 ps, because the issue decision then fanned out further and
+its buffer tree slowed ``wt_retire_valid`` and the commit pick. That change
+was reverted. Every other kept module of the unit has at least +450.8 ps.
+
+Every per-group copy is present in the netlists as its own instance of
+``iocb_copy_reg``:
+
+* read tracker, 16 groups of 174 flops (2,784),
+* write tracker, 8 groups of 25 flops (200),
+* maintenance unit, 24 groups of 17 flops (408).
+
+The maintenance unit has 393 flops more than before, so its plain group
+copies had been merged into one register. The write tracker's answer copies
+were never merged, because each group loads only for its own answers, and
+only its timeout tick gained copies. These runs were made one at a time, at a
+load average of 9 to 16.
 
 The reorder unit fell short of the aim in the R start pick. Its worst path
 ran from the picked tracker register (``picked_tracker_reg``), through the
@@ -1737,7 +1824,7 @@ Each of these comes from one register of the fabric port, so the write
 tracker registers them again before they reach its entries. Every group of
 16 trackers has its own copy of the ``wrsp``, ``wregrant`` and ``wdat``
 control fields, loaded only for an answer to that group, and the timeout tick
-is registered with them. An entry therefore takes an answer one cycle after
+is copied per group with them. An entry therefore takes an answer one cycle after
 the port. The grant data itself is written into the grant data RAM in the
 port cycle, under ``data_expected``, which leaves out a tracker that takes
 another answer in that cycle. A device write retires two cycles after its
@@ -1772,7 +1859,10 @@ straight from ``rt_alloc`` to the request register. The entries are written
 one cycle later from a copy of the allocation per group of 16, together with
 that bypass decision and the own-commit and ATOMIC compares of that cycle, so
 no allocation field is broadcast from one register to every entry. The
-own-commit compare runs one cycle after ``wt_commit``. ``rt_ready`` is set when a line's final data is in the read
+own-commit compare runs one cycle after ``wt_commit``, and the ATOMIC compare
+one cycle after ``atomic_sent``. Each group of 16 entries compares against its
+own copy of those lines, registered with its allocation copy.
+``rt_ready`` is set when a line's final data is in the read
 data RAM, its ordering point has passed and no replay is pending.
 ``rt_resp_flat`` and ``rt_poison`` qualify it. The reorder unit reads one AXI
 beat per cycle through ``rdata_read`` (one-cycle latency) and frees the
