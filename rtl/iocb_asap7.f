@@ -28,6 +28,7 @@ rtl/iocb_order_table_rows.v
 rtl/iocb_order_table_write_entry.v
 rtl/iocb_read_tracker.v
 rtl/iocb_read_tracker_entry.v
+rtl/iocb_read_tracker_hold.v
 rtl/iocb_read_tracker_report.v
 rtl/iocb_resp_rob.v
 rtl/iocb_resp_rob_bresp.v
@@ -41,5 +42,6 @@ rtl/iocb_write_tracker_report.v
 rtl/iocb_write_tracker_request.v
 rtl/iocb_write_tracker_writeback.v
 rtl/iocb_write_tracker_ack.v
+rtl/iocb_write_tracker_hold.v
 rtl/iocb_write_tracker_select.v
 rtl/iocb_top.v

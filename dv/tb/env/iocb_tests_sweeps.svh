@@ -1505,3 +1505,176 @@ class iocb_test_read_younger_grant extends iocb_sweep_test;
     wait_quiet_bounded($sformatf("the end of %s", where));
   endtask
 endclass
+
+// WRITES HELD FOR AN OLDER READ
+// A read of ID 3 to line X, then writes of ID 3 to line Y and to line X. The
+// write of X must not ask for ownership until the read has its final data:
+// the first READ_DATA, the READ_DATA of a replay after SNP_INVALIDATE, or
+// none at all when a reset comes first. The write of Y asks at once, as late
+// after its AW as a write of an idle bridge does.
+class iocb_test_read_hold_release extends iocb_test_sweep_reset;
+  localparam int HOLD_CYCLES = 80;
+  localparam int RELEASE_BOUND = 12;
+  localparam int LAG_SLACK = 2;
+
+  int idle_lag;
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.cfg.own_latency_min = 2;
+    env.cfg.own_latency_max = 2;
+    env.cfg.mem_latency_min = 20;
+    env.cfg.mem_latency_max = 20;
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    measure_idle_lag();
+    for (int gap = 0; gap <= 3; gap += 3) begin
+      data_case(gap);
+      replay_case(gap);
+      reset_hold_case(gap);
+    end
+  endtask
+
+  function int request_lag(bit [41:0] line, int id, int after);
+    port_event aw = first_from(PORT_AW, line, id, after);
+    port_event request = first(PORT_WRITE_REQUEST, line, after);
+    if (aw == null || request == null) return NEVER;
+    return request.cycle - aw.cycle;
+  endfunction
+
+  task measure_idle_lag();
+    int        start = now();
+    bit [41:0] line = fresh(1);
+
+    env.send(line_burst(1, 3, line, 1));
+    wait_port(PORT_WRITE_REQUEST, line, start, "the ownership request of an idle write");
+    idle_lag = request_lag(line, 3, start);
+    wait_quiet_bounded("the idle write");
+    $display("read_hold_release: an idle write asks %0d cycles after its AW", idle_lag);
+  endtask
+
+  function void check_other_line(bit [41:0] line, int after, string where);
+    int lag = request_lag(line, 3, after);
+    if (lag > idle_lag + LAG_SLACK)
+      env.fail($sformatf("%s: the write of another line asked %0d cycles after its AW, an idle write %0d", where,
+                         lag, idle_lag));
+  endfunction
+
+  function void check_not_asked(bit [41:0] line, int after, string what);
+    port_event request = first(PORT_WRITE_REQUEST, line, after);
+    if (request != null)
+      env.fail($sformatf("%s: the write of line %h asked for ownership in cycle %0d", what, line, request.cycle));
+  endfunction
+
+  function void check_release(bit [41:0] line, port_event data, int after, string where);
+    port_event request = first(PORT_WRITE_REQUEST, line, after);
+    if (data == null || request == null) begin
+      env.fail($sformatf("%s: the final READ_DATA or the ownership request of line %h is missing", where, line));
+      return;
+    end
+    if (request.cycle <= data.cycle || request.cycle - data.cycle > RELEASE_BOUND)
+      env.fail($sformatf("%s: final READ_DATA in cycle %0d, ownership request of line %h in cycle %0d", where,
+                         data.cycle, line, request.cycle));
+    $display("read_hold_release: %s, the write asked %0d cycles after the final data", where,
+             request.cycle - data.cycle);
+  endfunction
+
+  task data_case(int gap);
+    int            start = now();
+    bit [41:0]     line = fresh(1);
+    bit [41:0]     other = fresh(1);
+    string         where = $sformatf("hold until the read data, gap %0d", gap);
+    iocb_axi_burst read = line_burst(0, 3, line, 1);
+
+    env.home.hold_read_data(line);
+    env.send(read);
+    wait_accepted(read, start);
+    env.wait_cycles(gap);
+    env.send(line_burst(1, 3, other, 1));
+    env.send(line_burst(1, 3, line, 1));
+    wait_port(PORT_WRITE_REQUEST, other, start, {where, ": the ownership request of the other line"});
+    env.wait_cycles(HOLD_CYCLES);
+    check_other_line(other, start, where);
+    check_not_asked(line, start, {where, ", read data held"});
+    env.home.release_read_data(line);
+    wait_port(PORT_READ_DATA, line, start, {where, ": the read data"});
+    wait_port(PORT_WRITE_REQUEST, line, start, {where, ": the ownership request"});
+    check_release(line, first(PORT_READ_DATA, line, start), start, where);
+    wait_quiet_bounded(where);
+  endtask
+
+  // An older write of ID 3 to a third line keeps the read before its
+  // ordering point, so the read is watched and the snoop marks it.
+  task replay_case(int gap);
+    int             start = now();
+    bit [41:0]      line = fresh(1);
+    bit [41:0]      slow = fresh(1);
+    string          where = $sformatf("hold until the replay data, gap %0d", gap);
+    iocb_axi_burst  read = line_burst(0, 3, line, 1);
+    port_event      snoop;
+    port_event      answer;
+    port_event_list data;
+
+    env.home.grant_line_at(slow, NEVER);
+    env.send(line_burst(1, 3, slow, 1));
+    wait_port(PORT_WRITE_REQUEST, slow, start, {where, ": the ownership request of the older write"});
+    env.send(read);
+    wait_accepted(read, start);
+    env.wait_cycles(gap);
+    env.send(line_burst(1, 3, line, 1));
+    wait_port(PORT_READ_DATA, line, start, {where, ": the first read data"});
+    env.home.snoop_line_at(line, now() + 2);
+    wait_port(PORT_SNOOP, line, start, {where, ": the snoop"});
+    snoop = first(PORT_SNOOP, line, start);
+    wait_answer(snoop, answer);
+    check_answer(snoop, answer, where);
+    env.home.hold_read_data(line);
+    env.home.grant_line_at(slow, now() + 1);
+    wait_port(PORT_READ_REQUEST, line, start, {where, ": the replay"}, 2);
+    env.wait_cycles(HOLD_CYCLES);
+    check_not_asked(line, start, {where, ", replay data held"});
+    env.home.release_read_data(line);
+    wait_port(PORT_READ_DATA, line, start, {where, ": the replay data"}, 2);
+    wait_port(PORT_WRITE_REQUEST, line, start, {where, ": the ownership request"});
+    data = find(PORT_READ_DATA, line, start);
+    check_release(line, data[1], start, where);
+    wait_quiet_bounded(where);
+  endtask
+
+  // After the reset the same line is written again and must ask as an idle
+  // write does, then a read of it must see the new data.
+  task reset_hold_case(int gap);
+    int            start = now();
+    int            after;
+    bit [41:0]     line = fresh(1);
+    string         where = $sformatf("hold until a reset, gap %0d", gap);
+    iocb_axi_burst read = line_burst(0, 3, line, 1);
+
+    env.home.hold_read_data(line);
+    env.send(read);
+    wait_accepted(read, start);
+    env.wait_cycles(gap);
+    env.send(line_burst(1, 3, line, 1));
+    env.wait_cycles(HOLD_CYCLES);
+    check_not_asked(line, start, {where, ", read data held"});
+    reset_now(where);
+    env.home.release_read_data(line);
+    after = now();
+    env.send(line_burst(1, 3, line, 1));
+    wait_port(PORT_WRITE_REQUEST, line, after, {where, ": the ownership request after the reset"});
+    if (request_lag(line, 3, after) > idle_lag + LAG_SLACK)
+      env.fail($sformatf("%s: the write after the reset asked %0d cycles after its AW, an idle write %0d", where,
+                         request_lag(line, 3, after), idle_lag));
+    wait_quiet_bounded(where);
+    env.send(line_burst(0, 3, line, 1));
+    wait_quiet_bounded({where, ": the read after the reset"});
+  endtask
+endclass
