@@ -228,11 +228,7 @@ Tests
        (FIXED, a three-beat WRAP or unmapped). Reads accepted before the
        first write must complete while its grant is held, a read behind a
        write of its line must be sent no earlier than its write-back, and
-       R order, data and ordering points come from the scoreboard. The full
-       build fails (see the known issues). There the home granted the
-       younger write of the read's line before it answered the read, then
-       held the read as H4 requires, and the write-back waited for the held
-       first write, which was accepted after the read.
+       R order, data and ordering points come from the scoreboard.
    * - atomic beside a read burst
      - top_sweep_atomic_reads_small, _mid
      - held two-line reads take all but two read trackers, then a four-line
@@ -294,7 +290,18 @@ Tests
        cycles and answers reads in sixty, so X is granted while the read is
        outstanding and the home holds the read (H4). The read must complete
        while the grant of Y is held, because both writes were accepted after
-       it. Both builds fail (see the known issues).
+       it.
+   * - write held for an older read
+     - top_read_hold_release_small, _mid
+     - a read of ID 3 to line X, then writes of ID 3 to line Y and line X,
+       zero or three cycles later. The write of X must not ask for
+       ownership while the read's data is held (80 cycles), and must ask
+       within 12 cycles of the final READ_DATA. The final data is the first
+       READ_DATA, or the READ_DATA of the replay after a SNP_INVALIDATE
+       while an older write keeps the read before its ordering point. In a
+       third case a reset comes while the write waits, and a new write of X
+       follows it. That write and the write of Y must each ask at most two
+       cycles later after their AW than a write of an idle bridge does.
 
 Far atomics
 -----------
