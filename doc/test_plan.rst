@@ -360,8 +360,7 @@ Tests
        of 4, the 60-cycle read, one line of R beats and a margin of 24). Its
        R data must equal the last READ_DATA of its line and the line as it
        was before the writes, and each B of ID 3 must follow the release of
-       Y, or the B before it, within 40 cycles. Both builds fail (see the
-       known issues).
+       Y, or the B before it, within 40 cycles.
    * - younger writes of another stream
      - top_younger_other_stream_small, _mid
      - as above with the writes from ID 5, or from ID 3 with ID-based
@@ -370,8 +369,7 @@ Tests
        same-ID test. A write of ID 5 may take ownership while the read is
        outstanding, so the read may wait for the write-back of X (H4). Its
        bound then runs from that write-back plus one line of beats and the
-       margin, and the scoreboard checks its data. Both builds fail the cases
-       with ID 3 (see the known issues).
+       margin, and the scoreboard checks its data.
    * - replay while a younger write waits
      - top_younger_replay_small, _mid
      - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
@@ -380,8 +378,7 @@ Tests
        write. The read must send READ_WATCHED and one READ_ONCE after Z's
        write-back, end within the read bound of that write-back and return
        the last READ_DATA, which must hold the CPU's line. The snoop must be
-       answered SNOOP_INVALID, because the write of X holds no grant. Both
-       builds fail (see the known issues).
+       answered SNOOP_INVALID, because the write of X holds no grant.
    * - snoop at the data of a read before a younger write
      - top_younger_data_edge_small, _mid
      - as the replay case with an SNP_INVALIDATE from the home in place of
@@ -389,8 +386,7 @@ Tests
        read's first READ_DATA, each offset tried up to three times. The read
        was sent before the snoop, so it must replay once in every case, with
        the same checks as the replay case and the line unchanged. An offset
-       that is never reached fails the test. Both builds fail (see the known
-       issues).
+       that is never reached fails the test.
    * - reads of one line, then a write
      - top_younger_many_reads_small, _mid
      - reads of line X from IDs 3, 4, 3 and 5, then, once all four requests
@@ -400,8 +396,7 @@ Tests
        per read ahead of it, or for a read of another ID within that margin
        of the write-back of X. The reads of the write's ID must return the
        line from before the write. The write's B must come within 42 cycles
-       of the last READ_DATA of the older reads. Both builds fail the cases
-       with a write of ID 3 (see the known issues).
+       of the last READ_DATA of the older reads.
    * - other writes beside reads of one line
      - top_younger_write_rate_small, _mid
      - four reads of a line wait at the home, and a write of ID 7 waits
