@@ -322,9 +322,9 @@ Tests
    * - barrier and device write beside a retiring chain
      - top_chain_barrier_small, _mid
      - four writes of ID 1 to four lines retire one per cycle. A barrier of
-       ID 1, or a device write of ID 1, is accepted from three cycles before
-       the first retire to eight after it, followed by a write of ID 1 and a
-       write of ID 2. The barrier's B and the ownership requests of both
+       ID 1, a device write of ID 1 or a barrier of ID 2 is accepted from
+       three cycles before the first retire to eight after it, followed by a
+       write of ID 1 and a write of ID 2. The barrier's B and the ownership requests of both
        later writes must come no earlier than the last chain write-back. The
        device write must be sent no earlier than the last chain write-back,
        and the later write of ID 1 must commit after its COMPLETION.

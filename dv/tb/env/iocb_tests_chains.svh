@@ -380,12 +380,14 @@ class iocb_test_chain_three_way extends iocb_chain_test;
 endclass
 
 // BARRIER AND DEVICE WRITE BESIDE A RETIRING CHAIN
-// Four writes of ID 1 to four lines retire one per cycle. A barrier of ID 1
-// or a device write of ID 1 is accepted from three cycles before the first
-// retire to eight after it, followed by a write of ID 1 and a write of ID 2.
+// Four writes of ID 1 to four lines retire one per cycle. A barrier of ID 1,
+// a device write of ID 1 or a barrier of ID 2 is accepted from three cycles
+// before the first retire to eight after it, followed by a write of ID 1
+// and a write of ID 2.
 class iocb_test_chain_barrier extends iocb_chain_test;
   localparam int BARRIER = 0;
   localparam int DEVICE = 1;
+  localparam int OTHER_BARRIER = 2;
 
   int device_index;
 
@@ -394,7 +396,8 @@ class iocb_test_chain_barrier extends iocb_chain_test;
   endfunction
 
   static function string variant_name(int variant);
-    if (variant == BARRIER) return "barrier";
+    if (variant == BARRIER) return "barrier of ID 1";
+    if (variant == OTHER_BARRIER) return "barrier of ID 2";
     return "device write";
   endfunction
 
@@ -403,7 +406,7 @@ class iocb_test_chain_barrier extends iocb_chain_test;
     env.set_region(1, device_base, device_base + 48'h3fff, IOCB_RTYPE_DEVICE);
     env.wait_link();
     start_monitor();
-    for (int variant = BARRIER; variant <= DEVICE; variant++) begin
+    for (int variant = BARRIER; variant <= OTHER_BARRIER; variant++) begin
       int unused;
       barrier_case(variant, 0, 1, unused);
       for (int offset = -3; offset <= GAP_MAX; offset++) begin
@@ -441,8 +444,8 @@ class iocb_test_chain_barrier extends iocb_chain_test;
     port_event      other_request;
 
     actual = NEVER;
-    if (variant == BARRIER) begin
-      newcomer = make_burst(1, 1, {fresh(1), 6'h0}, 0, full_size());
+    if (variant != DEVICE) begin
+      newcomer = make_burst(1, (variant == OTHER_BARRIER) ? 2 : 1, {fresh(1), 6'h0}, 0, full_size());
       newcomer.opcode = IOCB_AXOP_BARRIER;
     end else begin
       newcomer = line_burst(1, 1, device_write_line, 1);
@@ -478,15 +481,17 @@ class iocb_test_chain_barrier extends iocb_chain_test;
     check_one_write_back(other_line, start, where);
 
     // BARRIER
-    if (variant == BARRIER) begin
-      port_event_list answers = events_of_id(PORT_B, 1, start);
-      if (answers.size() != CHAIN + 2) begin
-        env.fail($sformatf("%s: %0d B of ID 1, expected %0d", where, answers.size(), CHAIN + 2));
+    if (variant != DEVICE) begin
+      int             id = (variant == OTHER_BARRIER) ? 2 : 1;
+      int             place = (variant == OTHER_BARRIER) ? 0 : CHAIN;
+      port_event_list answers = events_of_id(PORT_B, id, start);
+      if (answers.size() != place + 2) begin
+        env.fail($sformatf("%s: %0d B of ID %0d, expected %0d", where, answers.size(), id, place + 2));
         return;
       end
-      if (answers[CHAIN].cycle < last_back)
+      if (answers[place].cycle < last_back)
         env.fail($sformatf("%s: barrier B in cycle %0d, last older write committed in cycle %0d", where,
-                           answers[CHAIN].cycle, last_back));
+                           answers[place].cycle, last_back));
       if (follower_request.cycle < last_back || other_request.cycle < last_back)
         env.fail($sformatf("%s: writes of ID 1 and ID 2 after the barrier asked for ownership in cycles %0d and %0d, last older write committed in cycle %0d",
                            where, follower_request.cycle, other_request.cycle, last_back));
