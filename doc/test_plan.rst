@@ -328,6 +328,18 @@ Tests
        later writes must come no earlier than the last chain write-back. The
        device write must be sent no earlier than the last chain write-back,
        and the later write of ID 1 must commit after its COMPLETION.
+   * - snoop of a chain successor
+     - top_chain_snoop_small, _mid
+     - four writes of ID 1 to four lines are granted and let go together. A
+       SNP_INVALIDATE of the line of write k + 1 arrives from two cycles
+       before to eight after the write-back of write k, for k from 0 to 2.
+       From the cycle after that write-back, write k + 1 may commit under
+       every ordering rule, so the snoop must be held or missed and never
+       answered SNOOP_RELEASED. The reference model allows a release for a
+       few cycles after the older commit, so the test checks the answer
+       itself. Each snoop must get one answer within 24 cycles, a held
+       snoop's write-back must leave within the same bound, and every
+       offset must be reached.
    * - reset after a retire
      - top_chain_reset_small, _mid
      - a four-line chain, which retires one per cycle, and a three-write

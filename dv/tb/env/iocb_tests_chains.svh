@@ -720,3 +720,85 @@ class iocb_test_chain_reset extends iocb_chain_test;
     end
   endtask
 endclass
+
+// SNOOP OF A CHAIN SUCCESSOR
+// Four writes of ID 1 to four lines are granted and let go together. A
+// SNP_INVALIDATE of the line of write k + 1 arrives from two cycles before
+// to eight after the write-back of write k. From the cycle after that
+// write-back, write k + 1 may commit under every ordering rule, so it must
+// hold the snoop or miss it, never release its line. The reference model
+// allows a release for a few cycles after the older commit, so the test
+// checks the answer itself.
+class iocb_test_chain_snoop extends iocb_chain_test;
+  int snoop_lag;                        // requested cycle to the snoop at the port, as measured
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int unused;
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    snoop_case(0, 0, 1, unused);
+    for (int index = 0; index < CHAIN - 1; index++) begin
+      for (int gap = -2; gap <= GAP_MAX; gap++) begin
+        for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+          int actual;
+          snoop_case(index, gap, 0, actual);
+          if (actual == gap) break;
+        end
+      end
+      check_sweep($sformatf("chain_snoop, successor of retire %0d", index), index, -2, GAP_MAX);
+    end
+    wait_observers();
+  endtask
+
+  task snoop_case(int index, int gap, bit calibrating, output int actual);
+    int             start = now();
+    int             release_cycle;
+    int             after;
+    int             requested;
+    int             backs[$];
+    bit [41:0]      lines[$];
+    bit [41:0]      target;
+    string          where = $sformatf("chain_snoop, successor of retire %0d, snoop aimed at %0d", index, gap);
+    port_event      snoop;
+    port_event      answer;
+    port_event      target_back;
+
+    actual = NEVER;
+    start_chain(0, lines, release_cycle, after);
+    target = lines[index + 1];
+    if (!calibrating) begin
+      requested = planned_back(0, index, release_cycle) + gap - snoop_lag;
+      env.home.snoop_line_at(target, requested);
+    end
+    wait_quiet_bounded($sformatf("the end of %s", where));
+    if (!calibrating) begin
+      wait_port(PORT_SNOOP, target, start, $sformatf("the snoop of line %h", target));
+      snoop = first(PORT_SNOOP, target, start);
+      wait_answer(snoop, answer);
+    end
+
+    chain_backs(lines, start, backs);
+    if (!check_chain(0, lines, backs, release_cycle, where) || calibrating) return;
+    if (snoop.cycle - requested >= 0 && snoop.cycle - requested <= 3) snoop_lag = snoop.cycle - requested;
+    actual = snoop.cycle - backs[index];
+    reached[index * 1000 + actual]++;
+    target_back = first(PORT_WRITE_BACK, target, start);
+    $display("chain_snoop: successor of retire %0d, aimed at %0d, snoop at the retire %0d, %s after %0d cycles, successor written back at the snoop %0d",
+             index, gap, actual, answer_name(answer.opcode), answer.cycle - snoop.cycle, target_back.cycle - snoop.cycle);
+
+    // ANSWER
+    check_answer(snoop, answer, where);
+    check_one_write_back(target, start, where);
+    if (actual >= 1 && answer.opcode == IOCB_RSP_SNOOP_RELEASED)
+      env.fail($sformatf("%s: snoop of line %h in cycle %0d, %0d cycles after the older write of its stream committed, was answered SNOOP_RELEASED",
+                         where, target, snoop.cycle, actual));
+    if (answer.opcode == IOCB_RSP_SNOOP_INVALID && target_back.cycle > snoop.cycle + SNOOP_BOUND)
+      env.fail($sformatf("%s: line %h written back in cycle %0d, more than %0d cycles after its held snoop", where,
+                         target, target_back.cycle, SNOOP_BOUND));
+  endtask
+endclass
