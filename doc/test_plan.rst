@@ -340,6 +340,16 @@ Tests
        itself. Each snoop must get one answer within 24 cycles, a held
        snoop's write-back must leave within the same bound, and every
        offset must be reached.
+   * - read waiting for a tracker beside a chain
+     - top_chain_read_wait_small, _mid
+     - held two-line reads take every read tracker. Three writes of line X
+       of ID 1 are let go, a read of X of ID 1 is accepted and waits for a
+       tracker, and a further write of X of ID 1 follows it with its grant
+       held. The held reads are let go so that the first of them completes
+       from zero to eight cycles after each retire of the chain. The read
+       must be sent no earlier than the last chain write-back, return the
+       last chain data, and complete within 400 cycles while the grant of
+       the later write is held, because that write was accepted after it.
    * - reset after a retire
      - top_chain_reset_small, _mid
      - a four-line chain, which retires one per cycle, and a three-write

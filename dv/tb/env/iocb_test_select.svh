@@ -106,6 +106,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "chain_barrier": begin iocb_test_chain_barrier test = new(env); return test; end
     "chain_reset": begin iocb_test_chain_reset test = new(env); return test; end
     "chain_snoop": begin iocb_test_chain_snoop test = new(env); return test; end
+    "chain_read_wait": begin iocb_test_chain_read_wait test = new(env); return test; end
     default: return null;
   endcase
 endfunction

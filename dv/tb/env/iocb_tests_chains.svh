@@ -26,7 +26,8 @@ class iocb_chain_test extends iocb_sweep_test;
   endfunction
 
   // CHAIN
-  task start_chain(bit one_line, output bit [41:0] lines[$], output int release_cycle, output int after);
+  task start_chain(bit one_line, output bit [41:0] lines[$], output int release_cycle, output int after,
+                   input int lead = RELEASE_LEAD);
     int        start = now();
     int        writes = one_line ? LINE_CHAIN : CHAIN;
     int        waited = 0;
@@ -43,7 +44,7 @@ class iocb_chain_test extends iocb_sweep_test;
     after = now() + 1;
     if (one_line) wait_port(PORT_WRITE_REQUEST, first_line, start, "the first ownership request of the chain");
     else wait_requests(PORT_WRITE_REQUEST, lines, start, "the ownership requests of the chain");
-    release_cycle = now() + RELEASE_LEAD;
+    release_cycle = now() + lead;
     foreach (lines[n]) env.home.answer_line_at(lines[n], release_cycle);
   endtask
 
@@ -800,5 +801,142 @@ class iocb_test_chain_snoop extends iocb_chain_test;
     if (answer.opcode == IOCB_RSP_SNOOP_INVALID && target_back.cycle > snoop.cycle + SNOOP_BOUND)
       env.fail($sformatf("%s: line %h written back in cycle %0d, more than %0d cycles after its held snoop", where,
                          target, target_back.cycle, SNOOP_BOUND));
+  endtask
+endclass
+
+// READ WAITING FOR A TRACKER BESIDE A CHAIN
+// Held two-line reads take every read tracker. Three writes of line X of
+// ID 1 are let go, then a read of X of ID 1 is accepted and waits for a
+// tracker, and a further write of X of ID 1 is accepted after it with its
+// grant held. The held reads are let go so that the first of them completes
+// from zero to eight cycles after each retire of the chain. The read must be
+// sent no earlier than the last chain write-back, return the last chain data,
+// and complete while the grant of the later write is held, because that
+// write was accepted after it.
+class iocb_test_chain_read_wait extends iocb_chain_test;
+  localparam int CHAIN_LEAD = 60;       // room to let the held reads go before the first retire
+
+  int fill_lag = 30;                    // release of the held reads to the first R of one of them
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    calibrate();
+    for (int index = 0; index < LINE_CHAIN; index++) begin
+      for (int gap = 0; gap <= GAP_MAX; gap++)
+        for (int attempt = 0; attempt < ATTEMPTS && !reached.exists(index * 100 + gap); attempt++)
+          wait_case(index, gap);
+      for (int gap = 0; gap <= GAP_MAX; gap++)
+        if (!reached.exists(index * 100 + gap))
+          env.fail($sformatf("chain_read_wait: held reads done %0d cycles after retire %0d was never reached", gap,
+                             index));
+    end
+  endtask
+
+  task calibrate();
+    int        start = now();
+    int        release_cycle;
+    int        after;
+    int        backs[$];
+    bit [41:0] lines[$];
+    start_chain(1, lines, release_cycle, after, CHAIN_LEAD);
+    wait_quiet_bounded("the end of the calibration chain");
+    chain_backs(lines, start, backs);
+    void'(check_chain(1, lines, backs, release_cycle, "chain_read_wait, calibration"));
+  endtask
+
+  task fill_trackers(int start, output bit [41:0] fill_lines[$]);
+    fill_lines.delete();
+    for (int n = 0; n < env.read_trackers / 2; n++) begin
+      bit [41:0] line = fresh(2);
+      fill_lines.push_back(line);
+      fill_lines.push_back(line + 1);
+      env.home.answer_line_at(line, NEVER);
+      env.home.answer_line_at(line + 1, NEVER);
+      env.send(line_burst(0, 3 + n % 10, line, 2));
+    end
+    wait_requests(PORT_READ_REQUEST, fill_lines, start, "the requests of the filling reads");
+  endtask
+
+  task wait_case(int index, int gap);
+    int            start = now();
+    int            release_cycle;
+    int            after;
+    int            fill_release;
+    int            chain_end;
+    int            backs[$];
+    bit            done;
+    bit [41:0]     fill_lines[$];
+    bit [41:0]     lines[$];
+    bit [41:0]     line;
+    string         offsets = "";
+    string         where = $sformatf("chain_read_wait, held reads aimed %0d cycles after retire %0d", gap, index);
+    iocb_axi_burst read;
+    iocb_axi_burst later_write;
+    port_event     fill_done;
+    port_event     request;
+
+    fill_trackers(start, fill_lines);
+    start_chain(1, lines, release_cycle, after, CHAIN_LEAD);
+    line = lines[0];
+    read = line_burst(0, 1, line, 1);
+    later_write = line_burst(1, 1, line, 1);
+    env.send(read);
+    wait_accepted(read, start);
+    env.send(later_write);
+
+    // The later write asks for X only after the chain, so its grant is held
+    // from the last chain grant on.
+    fork
+      begin
+        wait_port(PORT_GRANT, line, start, "the grants of the chain", LINE_CHAIN);
+        env.home.grant_line_at(line, NEVER);
+      end
+    join_none
+
+    wait_until(planned_back(1, index, release_cycle) + gap - fill_lag);
+    fill_release = now();
+    foreach (fill_lines[n]) env.home.answer_line_at(fill_lines[n], fill_release);
+
+    wait_id_count(PORT_R_LAST, 1, start, 1, COMPLETION_BOUND, done);
+    if (!done)
+      env.fail($sformatf("%s: the read of line %h did not complete while the grant of the later write was held", where,
+                         line));
+    env.home.grant_line_at(line, now() + 1);
+    wait_quiet_bounded($sformatf("the end of %s", where));
+
+    chain_backs(lines, start, backs);
+    if (!check_chain(1, lines, backs, release_cycle, where)) return;
+    chain_end = backs[LINE_CHAIN - 1];
+    fill_done = null;
+    foreach (port_log[n])
+      if (port_log[n].kind == PORT_R_LAST && port_log[n].id >= 3 && port_log[n].cycle >= start) begin
+        fill_done = port_log[n];
+        break;
+      end
+    if (fill_done == null) begin
+      env.fail($sformatf("%s: no held read completed", where));
+      return;
+    end
+    fill_lag = fill_done.cycle - fill_release;
+    foreach (backs[n]) begin
+      int offset = fill_done.cycle - backs[n];
+      if (offset >= 0 && offset <= GAP_MAX) reached[n * 100 + offset]++;
+      offsets = {offsets, $sformatf(" %0d", offset)};
+    end
+    request = first(PORT_READ_REQUEST, line, start);
+    $display("chain_read_wait: aimed %0d after retire %0d, held reads done at the retires%s, read sent at the chain end %0d",
+             gap, index, offsets, (request != null) ? request.cycle - chain_end : NEVER);
+
+    // ORDER ON THE LINE
+    check_line_turns(line, start, LINE_CHAIN + 1, where);
+    if (request == null || request.cycle < chain_end)
+      env.fail($sformatf("%s: read of line %h sent in cycle %0d, the older chain writes of its ID ended in cycle %0d",
+                         where, line, (request == null) ? -1 : request.cycle, chain_end));
   endtask
 endclass
