@@ -329,12 +329,34 @@ Tests
    * - barrier and device write beside a retiring chain
      - top_chain_barrier_small, _mid
      - four writes of ID 1 to four lines retire one per cycle. A barrier of
-       ID 1, or a device write of ID 1, is accepted from three cycles before
-       the first retire to eight after it, followed by a write of ID 1 and a
-       write of ID 2. The barrier's B and the ownership requests of both
+       ID 1, a device write of ID 1 or a barrier of ID 2 is accepted from
+       three cycles before the first retire to eight after it, followed by a
+       write of ID 1 and a write of ID 2. The barrier's B and the ownership requests of both
        later writes must come no earlier than the last chain write-back. The
        device write must be sent no earlier than the last chain write-back,
        and the later write of ID 1 must commit after its COMPLETION.
+   * - snoop of a chain successor
+     - top_chain_snoop_small, _mid
+     - four writes of ID 1 to four lines are granted and let go together. A
+       SNP_INVALIDATE of the line of write k + 1 arrives from two cycles
+       before to eight after the write-back of write k, for k from 0 to 2.
+       From the cycle after that write-back, write k + 1 may commit under
+       every ordering rule, so the snoop must be held or missed and never
+       answered SNOOP_RELEASED. The reference model allows a release for a
+       few cycles after the older commit, so the test checks the answer
+       itself. Each snoop must get one answer within 24 cycles, a held
+       snoop's write-back must leave within the same bound, and every
+       offset must be reached.
+   * - read waiting for a tracker beside a chain
+     - top_chain_read_wait_small, _mid
+     - held two-line reads take every read tracker. Three writes of line X
+       of ID 1 are let go, a read of X of ID 1 is accepted and waits for a
+       tracker, and a further write of X of ID 1 follows it with its grant
+       held. The held reads are let go so that the first of them completes
+       from zero to eight cycles after each retire of the chain. The read
+       must be sent no earlier than the last chain write-back, return the
+       last chain data, and complete within 400 cycles while the grant of
+       the later write is held, because that write was accepted after it.
    * - reset after a retire
      - top_chain_reset_small, _mid
      - a four-line chain, which retires one per cycle, and a three-write

@@ -112,6 +112,8 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "chain_three_way": begin iocb_test_chain_three_way test = new(env); return test; end
     "chain_barrier": begin iocb_test_chain_barrier test = new(env); return test; end
     "chain_reset": begin iocb_test_chain_reset test = new(env); return test; end
+    "chain_snoop": begin iocb_test_chain_snoop test = new(env); return test; end
+    "chain_read_wait": begin iocb_test_chain_read_wait test = new(env); return test; end
     "younger_same_id": begin iocb_test_younger_same_id test = new(env); return test; end
     "younger_other_stream": begin iocb_test_younger_other_stream test = new(env); return test; end
     "younger_replay": begin iocb_test_younger_replay test = new(env); return test; end

@@ -26,7 +26,8 @@ class iocb_chain_test extends iocb_sweep_test;
   endfunction
 
   // CHAIN
-  task start_chain(bit one_line, output bit [41:0] lines[$], output int release_cycle, output int after);
+  task start_chain(bit one_line, output bit [41:0] lines[$], output int release_cycle, output int after,
+                   input int lead = RELEASE_LEAD);
     int        start = now();
     int        writes = one_line ? LINE_CHAIN : CHAIN;
     int        waited = 0;
@@ -43,7 +44,7 @@ class iocb_chain_test extends iocb_sweep_test;
     after = now() + 1;
     if (one_line) wait_port(PORT_WRITE_REQUEST, first_line, start, "the first ownership request of the chain");
     else wait_requests(PORT_WRITE_REQUEST, lines, start, "the ownership requests of the chain");
-    release_cycle = now() + RELEASE_LEAD;
+    release_cycle = now() + lead;
     foreach (lines[n]) env.home.answer_line_at(lines[n], release_cycle);
   endtask
 
@@ -380,12 +381,14 @@ class iocb_test_chain_three_way extends iocb_chain_test;
 endclass
 
 // BARRIER AND DEVICE WRITE BESIDE A RETIRING CHAIN
-// Four writes of ID 1 to four lines retire one per cycle. A barrier of ID 1
-// or a device write of ID 1 is accepted from three cycles before the first
-// retire to eight after it, followed by a write of ID 1 and a write of ID 2.
+// Four writes of ID 1 to four lines retire one per cycle. A barrier of ID 1,
+// a device write of ID 1 or a barrier of ID 2 is accepted from three cycles
+// before the first retire to eight after it, followed by a write of ID 1
+// and a write of ID 2.
 class iocb_test_chain_barrier extends iocb_chain_test;
   localparam int BARRIER = 0;
   localparam int DEVICE = 1;
+  localparam int OTHER_BARRIER = 2;
 
   int device_index;
 
@@ -394,7 +397,8 @@ class iocb_test_chain_barrier extends iocb_chain_test;
   endfunction
 
   static function string variant_name(int variant);
-    if (variant == BARRIER) return "barrier";
+    if (variant == BARRIER) return "barrier of ID 1";
+    if (variant == OTHER_BARRIER) return "barrier of ID 2";
     return "device write";
   endfunction
 
@@ -403,7 +407,7 @@ class iocb_test_chain_barrier extends iocb_chain_test;
     env.set_region(1, device_base, device_base + 48'h3fff, IOCB_RTYPE_DEVICE);
     env.wait_link();
     start_monitor();
-    for (int variant = BARRIER; variant <= DEVICE; variant++) begin
+    for (int variant = BARRIER; variant <= OTHER_BARRIER; variant++) begin
       int unused;
       barrier_case(variant, 0, 1, unused);
       for (int offset = -3; offset <= GAP_MAX; offset++) begin
@@ -441,8 +445,8 @@ class iocb_test_chain_barrier extends iocb_chain_test;
     port_event      other_request;
 
     actual = NEVER;
-    if (variant == BARRIER) begin
-      newcomer = make_burst(1, 1, {fresh(1), 6'h0}, 0, full_size());
+    if (variant != DEVICE) begin
+      newcomer = make_burst(1, (variant == OTHER_BARRIER) ? 2 : 1, {fresh(1), 6'h0}, 0, full_size());
       newcomer.opcode = IOCB_AXOP_BARRIER;
     end else begin
       newcomer = line_burst(1, 1, device_write_line, 1);
@@ -478,15 +482,17 @@ class iocb_test_chain_barrier extends iocb_chain_test;
     check_one_write_back(other_line, start, where);
 
     // BARRIER
-    if (variant == BARRIER) begin
-      port_event_list answers = events_of_id(PORT_B, 1, start);
-      if (answers.size() != CHAIN + 2) begin
-        env.fail($sformatf("%s: %0d B of ID 1, expected %0d", where, answers.size(), CHAIN + 2));
+    if (variant != DEVICE) begin
+      int             id = (variant == OTHER_BARRIER) ? 2 : 1;
+      int             place = (variant == OTHER_BARRIER) ? 0 : CHAIN;
+      port_event_list answers = events_of_id(PORT_B, id, start);
+      if (answers.size() != place + 2) begin
+        env.fail($sformatf("%s: %0d B of ID %0d, expected %0d", where, answers.size(), id, place + 2));
         return;
       end
-      if (answers[CHAIN].cycle < last_back)
+      if (answers[place].cycle < last_back)
         env.fail($sformatf("%s: barrier B in cycle %0d, last older write committed in cycle %0d", where,
-                           answers[CHAIN].cycle, last_back));
+                           answers[place].cycle, last_back));
       if (follower_request.cycle < last_back || other_request.cycle < last_back)
         env.fail($sformatf("%s: writes of ID 1 and ID 2 after the barrier asked for ownership in cycles %0d and %0d, last older write committed in cycle %0d",
                            where, follower_request.cycle, other_request.cycle, last_back));
@@ -713,5 +719,224 @@ class iocb_test_chain_reset extends iocb_chain_test;
         env.fail($sformatf("%s: read of line %h after reset sent in cycle %0d, the write of its ID accepted with it committed in cycle %0d",
                            where, line, request.cycle, back.cycle));
     end
+  endtask
+endclass
+
+// SNOOP OF A CHAIN SUCCESSOR
+// Four writes of ID 1 to four lines are granted and let go together. A
+// SNP_INVALIDATE of the line of write k + 1 arrives from two cycles before
+// to eight after the write-back of write k. From the cycle after that
+// write-back, write k + 1 may commit under every ordering rule, so it must
+// hold the snoop or miss it, never release its line. The reference model
+// allows a release for a few cycles after the older commit, so the test
+// checks the answer itself.
+class iocb_test_chain_snoop extends iocb_chain_test;
+  int snoop_lag;                        // requested cycle to the snoop at the port, as measured
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int unused;
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    snoop_case(0, 0, 1, unused);
+    for (int index = 0; index < CHAIN - 1; index++) begin
+      for (int gap = -2; gap <= GAP_MAX; gap++) begin
+        for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+          int actual;
+          snoop_case(index, gap, 0, actual);
+          if (actual == gap) break;
+        end
+      end
+      check_sweep($sformatf("chain_snoop, successor of retire %0d", index), index, -2, GAP_MAX);
+    end
+    wait_observers();
+  endtask
+
+  task snoop_case(int index, int gap, bit calibrating, output int actual);
+    int             start = now();
+    int             release_cycle;
+    int             after;
+    int             requested;
+    int             backs[$];
+    bit [41:0]      lines[$];
+    bit [41:0]      target;
+    string          where = $sformatf("chain_snoop, successor of retire %0d, snoop aimed at %0d", index, gap);
+    port_event      snoop;
+    port_event      answer;
+    port_event      target_back;
+
+    actual = NEVER;
+    start_chain(0, lines, release_cycle, after);
+    target = lines[index + 1];
+    if (!calibrating) begin
+      requested = planned_back(0, index, release_cycle) + gap - snoop_lag;
+      env.home.snoop_line_at(target, requested);
+    end
+    wait_quiet_bounded($sformatf("the end of %s", where));
+    if (!calibrating) begin
+      wait_port(PORT_SNOOP, target, start, $sformatf("the snoop of line %h", target));
+      snoop = first(PORT_SNOOP, target, start);
+      wait_answer(snoop, answer);
+    end
+
+    chain_backs(lines, start, backs);
+    if (!check_chain(0, lines, backs, release_cycle, where) || calibrating) return;
+    if (snoop.cycle - requested >= 0 && snoop.cycle - requested <= 3) snoop_lag = snoop.cycle - requested;
+    actual = snoop.cycle - backs[index];
+    reached[index * 1000 + actual]++;
+    target_back = first(PORT_WRITE_BACK, target, start);
+    $display("chain_snoop: successor of retire %0d, aimed at %0d, snoop at the retire %0d, %s after %0d cycles, successor written back at the snoop %0d",
+             index, gap, actual, answer_name(answer.opcode), answer.cycle - snoop.cycle, target_back.cycle - snoop.cycle);
+
+    // ANSWER
+    check_answer(snoop, answer, where);
+    check_one_write_back(target, start, where);
+    if (actual >= 1 && answer.opcode == IOCB_RSP_SNOOP_RELEASED)
+      env.fail($sformatf("%s: snoop of line %h in cycle %0d, %0d cycles after the older write of its stream committed, was answered SNOOP_RELEASED",
+                         where, target, snoop.cycle, actual));
+    if (answer.opcode == IOCB_RSP_SNOOP_INVALID && target_back.cycle > snoop.cycle + SNOOP_BOUND)
+      env.fail($sformatf("%s: line %h written back in cycle %0d, more than %0d cycles after its held snoop", where,
+                         target, target_back.cycle, SNOOP_BOUND));
+  endtask
+endclass
+
+// READ WAITING FOR A TRACKER BESIDE A CHAIN
+// Held two-line reads take every read tracker. Three writes of line X of
+// ID 1 are let go, then a read of X of ID 1 is accepted and waits for a
+// tracker, and a further write of X of ID 1 is accepted after it with its
+// grant held. The held reads are let go so that the first of them completes
+// from zero to eight cycles after each retire of the chain. The read must be
+// sent no earlier than the last chain write-back, return the last chain data,
+// and complete while the grant of the later write is held, because that
+// write was accepted after it.
+class iocb_test_chain_read_wait extends iocb_chain_test;
+  localparam int CHAIN_LEAD = 60;       // room to let the held reads go before the first retire
+
+  int fill_lag = 30;                    // release of the held reads to the first R of one of them
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    calibrate();
+    for (int index = 0; index < LINE_CHAIN; index++) begin
+      for (int gap = 0; gap <= GAP_MAX; gap++)
+        for (int attempt = 0; attempt < ATTEMPTS && !reached.exists(index * 100 + gap); attempt++)
+          wait_case(index, gap);
+      for (int gap = 0; gap <= GAP_MAX; gap++)
+        if (!reached.exists(index * 100 + gap))
+          env.fail($sformatf("chain_read_wait: held reads done %0d cycles after retire %0d was never reached", gap,
+                             index));
+    end
+  endtask
+
+  task calibrate();
+    int        start = now();
+    int        release_cycle;
+    int        after;
+    int        backs[$];
+    bit [41:0] lines[$];
+    start_chain(1, lines, release_cycle, after, CHAIN_LEAD);
+    wait_quiet_bounded("the end of the calibration chain");
+    chain_backs(lines, start, backs);
+    void'(check_chain(1, lines, backs, release_cycle, "chain_read_wait, calibration"));
+  endtask
+
+  task fill_trackers(int start, output bit [41:0] fill_lines[$]);
+    fill_lines.delete();
+    for (int n = 0; n < env.read_trackers / 2; n++) begin
+      bit [41:0] line = fresh(2);
+      fill_lines.push_back(line);
+      fill_lines.push_back(line + 1);
+      env.home.answer_line_at(line, NEVER);
+      env.home.answer_line_at(line + 1, NEVER);
+      env.send(line_burst(0, 3 + n % 10, line, 2));
+    end
+    wait_requests(PORT_READ_REQUEST, fill_lines, start, "the requests of the filling reads");
+  endtask
+
+  task wait_case(int index, int gap);
+    int            start = now();
+    int            release_cycle;
+    int            after;
+    int            fill_release;
+    int            chain_end;
+    int            backs[$];
+    bit            done;
+    bit [41:0]     fill_lines[$];
+    bit [41:0]     lines[$];
+    bit [41:0]     line;
+    string         offsets = "";
+    string         where = $sformatf("chain_read_wait, held reads aimed %0d cycles after retire %0d", gap, index);
+    iocb_axi_burst read;
+    iocb_axi_burst later_write;
+    port_event     fill_done;
+    port_event     request;
+
+    fill_trackers(start, fill_lines);
+    start_chain(1, lines, release_cycle, after, CHAIN_LEAD);
+    line = lines[0];
+    read = line_burst(0, 1, line, 1);
+    later_write = line_burst(1, 1, line, 1);
+    env.send(read);
+    wait_accepted(read, start);
+    env.send(later_write);
+
+    // The later write asks for X only after the chain, so its grant is held
+    // from the last chain grant on.
+    fork
+      begin
+        wait_port(PORT_GRANT, line, start, "the grants of the chain", LINE_CHAIN);
+        env.home.grant_line_at(line, NEVER);
+      end
+    join_none
+
+    wait_until(planned_back(1, index, release_cycle) + gap - fill_lag);
+    fill_release = now();
+    foreach (fill_lines[n]) env.home.answer_line_at(fill_lines[n], fill_release);
+
+    wait_id_count(PORT_R_LAST, 1, start, 1, COMPLETION_BOUND, done);
+    if (!done)
+      env.fail($sformatf("%s: the read of line %h did not complete while the grant of the later write was held", where,
+                         line));
+    env.home.grant_line_at(line, now() + 1);
+    wait_quiet_bounded($sformatf("the end of %s", where));
+
+    chain_backs(lines, start, backs);
+    if (!check_chain(1, lines, backs, release_cycle, where)) return;
+    chain_end = backs[LINE_CHAIN - 1];
+    fill_done = null;
+    foreach (port_log[n])
+      if (port_log[n].kind == PORT_R_LAST && port_log[n].id >= 3 && port_log[n].cycle >= start) begin
+        fill_done = port_log[n];
+        break;
+      end
+    if (fill_done == null) begin
+      env.fail($sformatf("%s: no held read completed", where));
+      return;
+    end
+    fill_lag = fill_done.cycle - fill_release;
+    foreach (backs[n]) begin
+      int offset = fill_done.cycle - backs[n];
+      if (offset >= 0 && offset <= GAP_MAX) reached[n * 100 + offset]++;
+      offsets = {offsets, $sformatf(" %0d", offset)};
+    end
+    request = first(PORT_READ_REQUEST, line, start);
+    $display("chain_read_wait: aimed %0d after retire %0d, held reads done at the retires%s, read sent at the chain end %0d",
+             gap, index, offsets, (request != null) ? request.cycle - chain_end : NEVER);
+
+    // ORDER ON THE LINE
+    check_line_turns(line, start, LINE_CHAIN + 1, where);
+    if (request == null || request.cycle < chain_end)
+      env.fail($sformatf("%s: read of line %h sent in cycle %0d, the older chain writes of its ID ended in cycle %0d",
+                         where, line, (request == null) ? -1 : request.cycle, chain_end));
   endtask
 endclass
