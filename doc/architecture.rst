@@ -182,6 +182,12 @@ hit registers                              row, unqualified
 ``read_link_*_reg``             one        the read taken in T, with its take bit
 ``unlink_index_reg``            one per    the write retired in the previous cycle,
                                 16 rows    also as ``unlink_onehot_reg``
+``leave_*_reg``                 one per    the write retired two cycles before, with
+                                16 rows,   its predecessor and successor fields per
+                                one for L  list, also as ``leave_onehot_reg``
+``read_answer_*_reg``           one        whether the read's wait and line answers
+                                           exist in L and name the write leaving
+                                           in L
 ``read_alloc_*_reg``            one per    the read allocated in the previous cycle
                                 16 rows    (index, pointers, ID, tag, bits)
 ``free_index_reg``              one per    read free-list head of the previous cycle
@@ -229,45 +235,88 @@ write goes behind. Two bypasses stand in for writes that are not yet rows:
 Both bypasses are qualified by the take of a write that pulses ``wt_alloc``.
 A barrier never becomes a row, so it is never a bypass candidate.
 
-If the answer is the write whose unlink is pending in L, the link steps to
-that write's predecessor. The new row is written at the end of L, and the row
-behind it gets its successor at the same edge. A read answers with the
-youngest write older than it on its wait list and on its line list, stepped
-the same way, and pulses ``rt_alloc`` if a read tracker is free. Without one it
-stays in L and steps its pointers past every unlink until it leaves.
+If the answer is the write that leaves in L, the link steps to that write's
+predecessor from the leave registers. The new row is written at the end of L,
+and the row behind it gets its successor at the same edge. A read answers with
+the youngest write older than it on its wait list and on its line list,
+stepped the same way, and pulses ``rt_alloc`` if a read tracker is free.
+Without one it stays in L and steps its pointers past every write that leaves
+until it is allocated.
 
 ``rt_alloc_may_issue`` and ``rt_alloc_order_point`` go with the allocation.
-The read tracker loads its request register from them and keeps
-per-group copies of the allocation, from which its entry and the table's read
-entry are written in A. The read entry steps its pointers past the unlink that
-is pending in A.
+The read tracker loads its request register from them in the same cycle, so
+both are taken from registers. In T every row works out whether it will answer
+the read in L and whether that answer is the write leaving in L, from its
+next state, and the table registers the OR over the rows. In L the two
+outputs need only these bits, the bypass bits and the leave register's
+predecessor valid bits. The read tracker keeps per-group copies of the
+allocation, from which its entry and the table's read entry are written in A.
+The read entry steps its pointers past the write that leaves in A.
 
 Retire and unlink
 ^^^^^^^^^^^^^^^^^
 
 ``wt_retire`` is registered with its index copied per 16 rows and decoded
-once. The rows unlink the write one cycle after the retire. The eligibility
-registers are loaded from the next state of each row, so a retire in cycle
-``c`` shows in ``wt_may_request``, ``wt_may_commit``, ``rt_may_issue`` and
-``rt_order_point`` in cycle ``c + 2``, one cycle later than a link. The commit
-chain does not wait for that. A write chains only to its successor on a
-list that the successor waits on, and only if the successor is not relaxed.
-When that list is also the write's own wait list and the write is not
-relaxed, the chain bit does not look at the write's predecessors, because the
-write commits only after every older write of that list has committed.
-Otherwise the write needs no predecessor on that list. So a chain of one
-stream commits one write per cycle.
+once (``unlink_onehot_reg``). A write then leaves the lists in two steps:
+
+* in the cycle after the retire the rows select the retiring row's
+  predecessor and successor fields (valid, index, stamp, age, chainable, tail)
+  and the table loads them into the leave registers, one copy per 16 rows and
+  one for the link stage,
+* in the next cycle (the leave cycle) the row is cleared, its neighbours take
+  the fields from the leave registers, the link and read link stages step past
+  it and the read entries step their pointers past it.
+
+The retiring row stays in its lists until the leave cycle, so the compares and
+the link stage treat it as a live row in the cycle after its retire. Its
+fields can still change in that cycle, and the leave registers are loaded
+with the row's next state rather than its current one:
+
+* a predecessor or successor that leaves in the same cycle is replaced by that
+  write's own predecessor or successor from its leave registers. This happens
+  when two neighbours of one list retire in consecutive cycles, which the
+  commit chain does at one write per cycle,
+* a new write that the link stage puts behind the retiring row in the same
+  cycle becomes its successor, and the row is no longer a tail.
+
+The age bits in the leave registers are one cycle old. Each copy ORs in the
+stamp compare against its own group's frontier copy, so the rows see the same
+age bits as if the write had left one cycle earlier.
+
+The eligibility registers are loaded from the next state of each row, so a
+retire in cycle ``c`` shows in ``wt_may_request``, ``wt_may_commit``,
+``rt_may_issue`` and ``rt_order_point`` in cycle ``c + 3``, two cycles later
+than a link. The commit chain does not wait for that. A write chains only to
+its successor on a list that the successor waits on, and only if the
+successor is not relaxed. When that list is also the write's own wait list
+and the write is not relaxed, the chain bit does not look at the write's
+predecessors, because the write commits only after every older write of that
+list has committed. Otherwise the write needs no predecessor on that list. So
+a chain of one stream commits one write per cycle.
 
 A retire of the write that a new line finds meets the line in one of these
 stages:
 
-* retired before T - 1: the row is already gone in the compare,
-* retired in T - 1: the row is unlinked at the end of T, and in L the hit row
-  answers with its own predecessor, which it keeps after the unlink,
-* retired in T: the unlink is pending in L and the link steps past it,
+* retired before T - 2: the row has left before the compare,
+* retired in T - 2: the row leaves at the end of T, and in L the hit row
+  answers with its own predecessor, which it keeps after leaving,
+* retired in T - 1: the row leaves in L and the link steps past it,
+* retired in T: the new row is written behind the retiring write in L, and
+  the leave registers take the new write as its successor,
 * retired in L: the new row is written behind the retiring write and is
-  unlinked from it in the next cycle like any other successor, because the
+  unlinked from it in the leave cycle like any other successor, because the
   link wins over the leaving successor in the row behind.
+
+A read in L steps past the write that leaves in L. A pointer to a write
+retired in T is stepped in A by the read entry, which is the leave cycle of
+that write. Barriers, the device hold and atomic readiness never look at the
+unlink. A barrier waits on ``wt_busy``, which drops at the retire itself, and
+the device hold and the atomic's ready depend only on the link stage
+registers.
+
+The write tracker never offers a tracker in the cycle after its retire (a
+bound assertion checks it), so a tracker is linked again at the earliest one
+cycle after its old row has left.
 
 Barriers, device order and atomics
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

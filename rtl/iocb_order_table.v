@@ -237,17 +237,17 @@ module iocb_order_table #(
   // KEY COPIES
   // Each copy follows the splitter's line register, so it holds the offered
   // line whether it is taken or not. A copy serves one group of rows.
-  reg [WRITE_GROUPS*ID_WIDTH-1:0] wkey_id_reg;
-  reg [WRITE_GROUPS*IOCB_TAG_WIDTH-1:0] wkey_tag_reg;
-  reg [WRITE_GROUPS*LINE_ADDR_WIDTH-1:0] wkey_line_reg;
-  reg [WRITE_GROUPS*ID_WIDTH-1:0] rkey_id_reg;
-  reg [WRITE_GROUPS*IOCB_TAG_WIDTH-1:0] rkey_tag_reg;
-  reg [WRITE_GROUPS-1:0] rkey_ido_reg;
-  reg [WRITE_GROUPS*LINE_ADDR_WIDTH-1:0] rkey_line_reg;
-  reg [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] rkey_stamp_reg;
-  reg [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] frontier_reg;
-  reg [WRITE_GROUPS-1:0] unlink_group_valid_reg;
-  reg [WRITE_GROUPS*WT_INDEX_WIDTH-1:0] unlink_group_index_reg;
+  wire [WRITE_GROUPS*ID_WIDTH-1:0] wkey_id_reg;
+  wire [WRITE_GROUPS*IOCB_TAG_WIDTH-1:0] wkey_tag_reg;
+  wire [WRITE_GROUPS*LINE_ADDR_WIDTH-1:0] wkey_line_reg;
+  wire [WRITE_GROUPS*ID_WIDTH-1:0] rkey_id_reg;
+  wire [WRITE_GROUPS*IOCB_TAG_WIDTH-1:0] rkey_tag_reg;
+  wire [WRITE_GROUPS-1:0] rkey_ido_reg;
+  wire [WRITE_GROUPS*LINE_ADDR_WIDTH-1:0] rkey_line_reg;
+  wire [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] rkey_stamp_reg;
+  wire [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] frontier_reg;
+  wire [WRITE_GROUPS-1:0] unlink_group_valid_reg;
+  wire [WRITE_GROUPS*WT_INDEX_WIDTH-1:0] unlink_group_index_reg;
   reg [IOCB_OPCODE_WIDTH-1:0] wkey_opcode_reg;
   reg [IOCB_RTYPE_WIDTH-1:0] wkey_rtype_reg;
   reg [IOCB_STAMP_WIDTH-1:0] wkey_stamp_reg;
@@ -256,32 +256,66 @@ module iocb_order_table #(
 
   generate
     for (group = 0; group < WRITE_GROUPS; group = group + 1) begin : g_key
-      always @(posedge clk) begin
-        if (s_wkey_load) begin
-          wkey_id_reg[group*ID_WIDTH+:ID_WIDTH] <= s_wkey_id;
-          wkey_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] <= s_wkey_tag;
-          wkey_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= s_wkey_line;
-        end
-        if (s_rkey_load) begin
-          rkey_id_reg[group*ID_WIDTH+:ID_WIDTH] <= s_rkey_id;
-          rkey_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] <= s_rkey_tag;
-          rkey_ido_reg[group] <= s_rkey_ido;
-          rkey_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] <= s_rkey_line;
-          rkey_stamp_reg[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] <= s_rkey_stamp;
-        end
-        frontier_reg[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] <= s_read_frontier;
-        if (wt_retire_valid) begin
-          unlink_group_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] <= wt_retire_index;
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(ID_WIDTH + IOCB_TAG_WIDTH + LINE_ADDR_WIDTH)
+      ) u_write_key (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(s_wkey_load),
+          .d({s_wkey_id, s_wkey_tag, s_wkey_line}),
+          .q({
+            wkey_id_reg[group*ID_WIDTH+:ID_WIDTH],
+            wkey_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH],
+            wkey_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]
+          })
+      );
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          unlink_group_valid_reg[group] <= 1'b0;
-        end else begin
-          unlink_group_valid_reg[group] <= wt_retire_valid;
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(ID_WIDTH + IOCB_TAG_WIDTH + 1 + LINE_ADDR_WIDTH + IOCB_STAMP_WIDTH)
+      ) u_read_key (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(s_rkey_load),
+          .d({s_rkey_id, s_rkey_tag, s_rkey_ido, s_rkey_line, s_rkey_stamp}),
+          .q({
+            rkey_id_reg[group*ID_WIDTH+:ID_WIDTH],
+            rkey_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH],
+            rkey_ido_reg[group],
+            rkey_line_reg[group*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH],
+            rkey_stamp_reg[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]
+          })
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(IOCB_STAMP_WIDTH)
+      ) u_frontier (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d(s_read_frontier),
+          .q(frontier_reg[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH])
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(WT_INDEX_WIDTH)
+      ) u_unlink_index (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(wt_retire_valid),
+          .d(wt_retire_index),
+          .q(unlink_group_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH])
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(1),
+          .RESET(1)
+      ) u_unlink_valid (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d(wt_retire_valid),
+          .q(unlink_group_valid_reg[group])
+      );
     end
   endgenerate
 
@@ -294,9 +328,8 @@ module iocb_order_table #(
   end
 
   // RETIRE REGISTER
-  // A retire is unlinked in the next cycle, which keeps the write tracker's
-  // commit choice out of the unlink. The decoded index selects the leaving
-  // row for the unlink reduce and marks it in its own entry.
+  // The decoded retire selects the retiring row for the unlink reduce, which
+  // keeps the write tracker's commit choice out of the reduce.
   reg unlink_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] unlink_index_reg;
   reg [WRITE_TRACKERS-1:0] unlink_onehot_reg;
@@ -314,6 +347,50 @@ module iocb_order_table #(
   always @(posedge clk) begin
     unlink_index_reg <= wt_retire_index;
   end
+
+  // LEAVE REGISTERS
+  // The retiring row's fields are registered and applied one cycle later.
+  // They are loaded with the row's next state: a neighbour leaving in this
+  // cycle is replaced by its own neighbour, and a write linked behind the
+  // row in this cycle becomes its successor.
+  localparam LEAVE_COPIES = WRITE_GROUPS + 1;  // one per group, one for the link
+  localparam LINK_COPY = WRITE_GROUPS;
+  localparam LEAVE_WIDTH = WT_INDEX_WIDTH + 5 * LISTS + 2 * LIST_INDEX_WIDTH + LIST_STAMP_WIDTH;
+
+  reg [WRITE_TRACKERS-1:0] leave_onehot_reg;
+  wire [LEAVE_COPIES-1:0] leave_valid_reg;
+  wire [LEAVE_COPIES*WT_INDEX_WIDTH-1:0] leave_index_reg;
+  wire [LEAVE_COPIES*LISTS-1:0] leave_pred_valid_reg;
+  wire [LEAVE_COPIES*LIST_INDEX_WIDTH-1:0] leave_pred_index_reg;
+  wire [LEAVE_COPIES*LIST_STAMP_WIDTH-1:0] leave_pred_stamp_reg;
+  wire [LEAVE_COPIES*LISTS-1:0] leave_pred_aged_reg;
+  wire [LEAVE_COPIES*LISTS-1:0] leave_succ_valid_reg;
+  wire [LEAVE_COPIES*LIST_INDEX_WIDTH-1:0] leave_succ_index_reg;
+  wire [LEAVE_COPIES*LISTS-1:0] leave_succ_chainable_reg;
+  wire [LEAVE_COPIES*LISTS-1:0] leave_tail_reg;
+  reg [LEAVE_COPIES*LISTS-1:0] leave_pred_aged;  // aged again with this cycle's frontier
+
+  wire link_leave_valid;
+  wire [WT_INDEX_WIDTH-1:0] link_leave_index;
+  wire [LISTS-1:0] link_leave_pred_valid;
+  wire [LIST_INDEX_WIDTH-1:0] link_leave_pred_index;
+  wire [LIST_STAMP_WIDTH-1:0] link_leave_pred_stamp;
+  wire [LISTS-1:0] link_leave_pred_aged;
+  wire [LISTS-1:0] link_leave_succ_valid;
+  wire [LIST_INDEX_WIDTH-1:0] link_leave_succ_index;
+  wire [LISTS-1:0] link_leave_succ_chainable;
+  wire [LISTS-1:0] link_leave_tail;
+
+  assign link_leave_valid = leave_valid_reg[LINK_COPY];
+  assign link_leave_index = leave_index_reg[LINK_COPY*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  assign link_leave_pred_valid = leave_pred_valid_reg[LINK_COPY*LISTS+:LISTS];
+  assign link_leave_pred_index = leave_pred_index_reg[LINK_COPY*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH];
+  assign link_leave_pred_stamp = leave_pred_stamp_reg[LINK_COPY*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH];
+  assign link_leave_pred_aged = leave_pred_aged[LINK_COPY*LISTS+:LISTS];
+  assign link_leave_succ_valid = leave_succ_valid_reg[LINK_COPY*LISTS+:LISTS];
+  assign link_leave_succ_index = leave_succ_index_reg[LINK_COPY*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH];
+  assign link_leave_succ_chainable = leave_succ_chainable_reg[LINK_COPY*LISTS+:LISTS];
+  assign link_leave_tail = leave_tail_reg[LINK_COPY*LISTS+:LISTS];
 
   // WRITE LINK STAGE
   reg link_write_valid_reg;
@@ -482,6 +559,10 @@ module iocb_order_table #(
   wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_wait_index;
   wire [WRITE_TRACKERS-1:0] entry_read_found_line_valid;
   wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_line_index;
+  wire [WRITE_TRACKERS-1:0] entry_read_wait_answer;
+  wire [WRITE_TRACKERS-1:0] entry_read_wait_answer_leaving;
+  wire [WRITE_TRACKERS-1:0] entry_read_line_answer;
+  wire [WRITE_TRACKERS-1:0] entry_read_line_answer_leaving;
 
   wire [LISTS-1:0] unlink_pred_valid;
   wire [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
@@ -499,6 +580,10 @@ module iocb_order_table #(
   wire [WT_INDEX_WIDTH-1:0] any_wait_index;
   wire any_line_valid;
   wire [WT_INDEX_WIDTH-1:0] any_line_index;
+  wire wait_answer;
+  wire wait_answer_leaving;
+  wire line_answer;
+  wire line_answer_leaving;
 
   iocb_order_table_rows #(
       .WRITE_TRACKERS(WRITE_TRACKERS)
@@ -520,6 +605,10 @@ module iocb_order_table #(
       .entry_read_found_wait_index(entry_read_found_wait_index),
       .entry_read_found_line_valid(entry_read_found_line_valid),
       .entry_read_found_line_index(entry_read_found_line_index),
+      .entry_read_wait_answer(entry_read_wait_answer),
+      .entry_read_wait_answer_leaving(entry_read_wait_answer_leaving),
+      .entry_read_line_answer(entry_read_line_answer),
+      .entry_read_line_answer_leaving(entry_read_line_answer_leaving),
       .unlink_pred_valid(unlink_pred_valid),
       .unlink_pred_index(unlink_pred_index),
       .unlink_pred_stamp(unlink_pred_stamp),
@@ -535,12 +624,16 @@ module iocb_order_table #(
       .read_found_wait_valid(any_wait_valid),
       .read_found_wait_index(any_wait_index),
       .read_found_line_valid(any_line_valid),
-      .read_found_line_index(any_line_index)
+      .read_found_line_index(any_line_index),
+      .read_wait_answer(wait_answer),
+      .read_wait_answer_leaving(wait_answer_leaving),
+      .read_line_answer(line_answer),
+      .read_line_answer_leaving(line_answer_leaving)
   );
 
   // WRITE LINK
   // The write linked at the end of the transfer cycle wins over the table.
-  // The predecessor found may be the write unlinked in this cycle, in which
+  // The predecessor found may be the write leaving in this cycle, in which
   // case the new write goes behind that write's own predecessor.
   reg [LISTS-1:0] link_pred_valid;
   reg [LIST_INDEX_WIDTH-1:0] link_pred_index;
@@ -560,14 +653,14 @@ module iocb_order_table #(
         link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] = previous_write_index_reg;
         link_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] = previous_write_stamp_reg;
         link_pred_aged[link_list] = previous_write_aged_reg;
-      end else if (write_found_valid[link_list] && unlink_valid_reg &&
-          write_found_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index_reg) begin
-        link_pred_valid[link_list] = unlink_pred_valid[link_list];
+      end else if (write_found_valid[link_list] && link_leave_valid &&
+          write_found_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == link_leave_index) begin
+        link_pred_valid[link_list] = link_leave_pred_valid[link_list];
         link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
-            unlink_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+            link_leave_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
         link_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
-            unlink_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
-        link_pred_aged[link_list] = unlink_pred_aged[link_list];
+            link_leave_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
+        link_pred_aged[link_list] = link_leave_pred_aged[link_list];
       end
     end
 
@@ -575,6 +668,120 @@ module iocb_order_table #(
     link_chainable[LIST_TAG]  = link_write_ido_reg && !link_write_relaxed_reg;
     link_chainable[LIST_LINE] = 1'b0;
   end
+
+  // LEAVE REGISTER LOAD
+  reg [LISTS-1:0] leave_pred_valid_next;
+  reg [LIST_INDEX_WIDTH-1:0] leave_pred_index_next;
+  reg [LIST_STAMP_WIDTH-1:0] leave_pred_stamp_next;
+  reg [LISTS-1:0] leave_pred_aged_next;
+  reg [LISTS-1:0] leave_succ_valid_next;
+  reg [LIST_INDEX_WIDTH-1:0] leave_succ_index_next;
+  reg [LISTS-1:0] leave_succ_chainable_next;
+  reg [LISTS-1:0] leave_tail_next;
+  integer leave_list;
+
+  always @* begin
+    leave_pred_valid_next = unlink_pred_valid;
+    leave_pred_index_next = unlink_pred_index;
+    leave_pred_stamp_next = unlink_pred_stamp;
+    leave_pred_aged_next = unlink_pred_aged;
+    leave_succ_valid_next = unlink_succ_valid;
+    leave_succ_index_next = unlink_succ_index;
+    leave_succ_chainable_next = unlink_succ_chainable;
+    leave_tail_next = unlink_tail;
+
+    for (leave_list = 0; leave_list < LISTS; leave_list = leave_list + 1) begin
+      if (link_leave_valid && unlink_pred_valid[leave_list] &&
+          unlink_pred_index[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == link_leave_index) begin
+        leave_pred_valid_next[leave_list] = link_leave_pred_valid[leave_list];
+        leave_pred_index_next[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
+            link_leave_pred_index[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+        leave_pred_stamp_next[leave_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
+            link_leave_pred_stamp[leave_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
+        leave_pred_aged_next[leave_list] = link_leave_pred_aged[leave_list];
+      end
+
+      if (link_write_live && link_pred_valid[leave_list] &&
+          link_pred_index[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == unlink_index_reg) begin
+        leave_succ_valid_next[leave_list] = 1'b1;
+        leave_succ_index_next[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] = link_write_index_reg;
+        leave_succ_chainable_next[leave_list] = link_chainable[leave_list];
+        leave_tail_next[leave_list] = 1'b0;
+      end else if (link_leave_valid && unlink_succ_valid[leave_list] &&
+          unlink_succ_index[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == link_leave_index) begin
+        leave_succ_valid_next[leave_list] = link_leave_succ_valid[leave_list];
+        leave_succ_index_next[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
+            link_leave_succ_index[leave_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+        leave_succ_chainable_next[leave_list] = link_leave_succ_chainable[leave_list];
+        leave_tail_next[leave_list] = unlink_tail[leave_list] || link_leave_tail[leave_list];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      leave_onehot_reg <= {WRITE_TRACKERS{1'b0}};
+    end else begin
+      leave_onehot_reg <= unlink_onehot_reg;
+    end
+  end
+
+  generate
+    for (group = 0; group < LEAVE_COPIES; group = group + 1) begin : g_leave
+      localparam FRONTIER_GROUP = group == LINK_COPY ? 0 : group;
+      integer aged_list;
+
+      iocb_copy_reg #(
+          .WIDTH(1),
+          .RESET(1)
+      ) u_leave_valid (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d(unlink_valid_reg),
+          .q(leave_valid_reg[group])
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(LEAVE_WIDTH)
+      ) u_leave (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({
+            unlink_index_reg,
+            leave_pred_valid_next,
+            leave_pred_index_next,
+            leave_pred_stamp_next,
+            leave_pred_aged_next,
+            leave_succ_valid_next,
+            leave_succ_index_next,
+            leave_succ_chainable_next,
+            leave_tail_next
+          }),
+          .q({
+            leave_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH],
+            leave_pred_valid_reg[group*LISTS+:LISTS],
+            leave_pred_index_reg[group*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH],
+            leave_pred_stamp_reg[group*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH],
+            leave_pred_aged_reg[group*LISTS+:LISTS],
+            leave_succ_valid_reg[group*LISTS+:LISTS],
+            leave_succ_index_reg[group*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH],
+            leave_succ_chainable_reg[group*LISTS+:LISTS],
+            leave_tail_reg[group*LISTS+:LISTS]
+          })
+      );
+
+      always @* begin
+        for (aged_list = 0; aged_list < LISTS; aged_list = aged_list + 1) begin
+          leave_pred_aged[group*LISTS+aged_list] = leave_pred_aged_reg[group*LISTS+aged_list] ||
+              stamp_older(leave_pred_stamp_reg[(group*LISTS+aged_list)*IOCB_STAMP_WIDTH+:
+                                               IOCB_STAMP_WIDTH],
+                          frontier_reg[FRONTIER_GROUP*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]);
+        end
+      end
+    end
+  endgenerate
 
   // BARRIER
   assign bar_alloc_valid = barrier_in_link && !barrier_waiting;
@@ -691,17 +898,20 @@ module iocb_order_table #(
           .link_pred_aged(link_pred_aged),
           .link_chainable(link_chainable),
           .link_behind(link_behind[entry*LISTS+:LISTS]),
-          .unlink_valid(unlink_group_valid_reg[GROUP]),
-          .unlink_self(unlink_onehot_reg[entry]),
-          .unlink_index(unlink_group_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
-          .unlink_pred_valid(unlink_pred_valid),
-          .unlink_pred_index(unlink_pred_index),
-          .unlink_pred_stamp(unlink_pred_stamp),
-          .unlink_pred_aged(unlink_pred_aged),
-          .unlink_succ_valid(unlink_succ_valid),
-          .unlink_succ_index(unlink_succ_index),
-          .unlink_succ_chainable(unlink_succ_chainable),
-          .unlink_tail(unlink_tail),
+          .unlink_valid(leave_valid_reg[GROUP]),
+          .unlink_self(leave_onehot_reg[entry]),
+          .unlink_index(leave_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
+          .unlink_pred_valid(leave_pred_valid_reg[GROUP*LISTS+:LISTS]),
+          .unlink_pred_index(leave_pred_index_reg[GROUP*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]),
+          .unlink_pred_stamp(leave_pred_stamp_reg[GROUP*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH]),
+          .unlink_pred_aged(leave_pred_aged[GROUP*LISTS+:LISTS]),
+          .unlink_succ_valid(leave_succ_valid_reg[GROUP*LISTS+:LISTS]),
+          .unlink_succ_index(leave_succ_index_reg[GROUP*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]),
+          .unlink_succ_chainable(leave_succ_chainable_reg[GROUP*LISTS+:LISTS]),
+          .unlink_tail(leave_tail_reg[GROUP*LISTS+:LISTS]),
+          .retired_self(unlink_onehot_reg[entry]),
+          .retired_valid(unlink_group_valid_reg[GROUP]),
+          .retired_index(unlink_group_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
           .live(entry_live[entry]),
           .id(wt_id_flat[entry*ID_WIDTH+:ID_WIDTH]),
           .tag(wt_tag_flat[entry*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
@@ -721,6 +931,10 @@ module iocb_order_table #(
           .read_found_wait_index(entry_read_found_wait_index[entry*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
           .read_found_line_valid(entry_read_found_line_valid[entry]),
           .read_found_line_index(entry_read_found_line_index[entry*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
+          .read_wait_answer(entry_read_wait_answer[entry]),
+          .read_wait_answer_leaving(entry_read_wait_answer_leaving[entry]),
+          .read_line_answer(entry_read_line_answer[entry]),
+          .read_line_answer_leaving(entry_read_line_answer_leaving[entry]),
           .may_request(wt_may_request[entry]),
           .may_commit(wt_may_commit[entry]),
           .chain_valid(wt_chain_valid[entry]),
@@ -777,12 +991,18 @@ module iocb_order_table #(
       .table_wait_index(any_wait_index),
       .table_line_valid(any_line_valid),
       .table_line_index(any_line_index),
-      .retire_valid(wt_retire_valid),
-      .retire_index(wt_retire_index),
+      .table_wait_answer(wait_answer),
+      .table_wait_answer_leaving(wait_answer_leaving),
+      .table_line_answer(line_answer),
+      .table_line_answer_leaving(line_answer_leaving),
       .unlink_valid(unlink_valid_reg),
       .unlink_index(unlink_index_reg),
-      .unlink_pred_valid(unlink_pred_valid),
-      .unlink_pred_index(unlink_pred_index),
+      .leave_pred_valid_next(leave_pred_valid_next),
+      .leave_pred_index_next(leave_pred_index_next),
+      .leave_valid(link_leave_valid),
+      .leave_index(link_leave_index),
+      .leave_pred_valid(link_leave_pred_valid),
+      .leave_pred_index(link_leave_pred_index),
       .read_link_valid(read_link_valid),
       .read_link_device(read_link_device),
       .read_link_ido(read_link_ido),

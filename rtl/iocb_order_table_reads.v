@@ -40,12 +40,18 @@ module iocb_order_table_reads #(
     table_wait_index,
     table_line_valid,
     table_line_index,
-    retire_valid,
-    retire_index,
+    table_wait_answer,
+    table_wait_answer_leaving,
+    table_line_answer,
+    table_line_answer_leaving,
     unlink_valid,
     unlink_index,
-    unlink_pred_valid,
-    unlink_pred_index,
+    leave_pred_valid_next,
+    leave_pred_index_next,
+    leave_valid,
+    leave_index,
+    leave_pred_valid,
+    leave_pred_index,
     read_link_valid,
     read_link_device,
     read_link_ido,
@@ -119,12 +125,18 @@ module iocb_order_table_reads #(
   input wire [WT_INDEX_WIDTH-1:0] table_wait_index;
   input wire table_line_valid;
   input wire [WT_INDEX_WIDTH-1:0] table_line_index;
-  input wire retire_valid;
-  input wire [WT_INDEX_WIDTH-1:0] retire_index;
+  input wire table_wait_answer;  // reduced in T for the read of the next cycle
+  input wire table_wait_answer_leaving;
+  input wire table_line_answer;
+  input wire table_line_answer_leaving;
   input wire unlink_valid;  // retire of the previous cycle
   input wire [WT_INDEX_WIDTH-1:0] unlink_index;
-  input wire [LISTS-1:0] unlink_pred_valid;
-  input wire [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
+  input wire [LISTS-1:0] leave_pred_valid_next;
+  input wire [LIST_INDEX_WIDTH-1:0] leave_pred_index_next;
+  input wire leave_valid;  // the write leaving in this cycle
+  input wire [WT_INDEX_WIDTH-1:0] leave_index;
+  input wire [LISTS-1:0] leave_pred_valid;
+  input wire [LIST_INDEX_WIDTH-1:0] leave_pred_index;
   output wire read_link_valid;
   output wire read_link_device;
   output wire read_link_ido;
@@ -189,27 +201,69 @@ module iocb_order_table_reads #(
   assign found_line_index = !read_link_first_reg ? held_line_index_reg :
       new_line ? link_write_index : bypass_line ? previous_write_index : table_line_index;
 
-  // STEP PAST THE PENDING UNLINK
+  // STEP PAST THE LEAVING WRITE
   wire wait_step;
   wire line_step;
+  wire leave_wait_pred_valid;
   wire stepped_wait_valid;
   wire [WT_INDEX_WIDTH-1:0] stepped_wait_index;
   wire stepped_line_valid;
   wire [WT_INDEX_WIDTH-1:0] stepped_line_index;
 
-  assign wait_step = found_wait_valid && unlink_valid && found_wait_index == unlink_index;
-  assign line_step = found_line_valid && unlink_valid && found_line_index == unlink_index;
-  assign stepped_wait_valid = wait_step ?
-      (read_link_ido_reg ? unlink_pred_valid[LIST_TAG] : unlink_pred_valid[LIST_ID]) :
-      found_wait_valid;
+  assign leave_wait_pred_valid = read_link_ido_reg ? leave_pred_valid[LIST_TAG] :
+      leave_pred_valid[LIST_ID];
+  assign wait_step = found_wait_valid && leave_valid && found_wait_index == leave_index;
+  assign line_step = found_line_valid && leave_valid && found_line_index == leave_index;
+  assign stepped_wait_valid = wait_step ? leave_wait_pred_valid : found_wait_valid;
   assign stepped_wait_index = wait_step ?
       (read_link_ido_reg ?
-          unlink_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
-          unlink_pred_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]) :
+          leave_pred_index[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+          leave_pred_index[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]) :
       found_wait_index;
-  assign stepped_line_valid = line_step ? unlink_pred_valid[LIST_LINE] : found_line_valid;
+  assign stepped_line_valid = line_step ? leave_pred_valid[LIST_LINE] : found_line_valid;
   assign stepped_line_index = line_step ?
-      unlink_pred_index[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] : found_line_index;
+      leave_pred_index[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] : found_line_index;
+
+  // REGISTERED ANSWER BITS
+  // rt_alloc_may_issue and rt_alloc_order_point feed the read tracker's
+  // request register in this cycle, so they are built from these registers
+  // and not from the reduced table answer.
+  reg answer_wait_reg;
+  reg answer_wait_leaving_reg;
+  reg answer_line_reg;
+  reg answer_line_leaving_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_wait_reg <= 1'b0;
+      answer_wait_leaving_reg <= 1'b0;
+      answer_line_reg <= 1'b0;
+      answer_line_leaving_reg <= 1'b0;
+    end else begin
+      answer_wait_reg <= table_wait_answer;
+      answer_wait_leaving_reg <= table_wait_answer_leaving;
+      answer_line_reg <= table_line_answer;
+      answer_line_leaving_reg <= table_line_answer_leaving;
+    end
+  end
+
+  wire held_wait_clear;
+  wire held_line_clear;
+  wire first_wait_clear;
+  wire first_line_clear;
+  wire wait_clear;
+  wire line_clear;
+
+  assign held_wait_clear = !held_wait_valid_reg || (leave_valid &&
+      held_wait_index_reg == leave_index && !leave_wait_pred_valid);
+  assign held_line_clear = !held_line_valid_reg || (leave_valid &&
+      held_line_index_reg == leave_index && !leave_pred_valid[LIST_LINE]);
+  assign first_wait_clear = !new_wait && !bypass_wait &&
+      (!answer_wait_reg || (answer_wait_leaving_reg && !leave_wait_pred_valid));
+  assign first_line_clear = !new_line && !bypass_line &&
+      (!answer_line_reg || (answer_line_leaving_reg && !leave_pred_valid[LIST_LINE]));
+  assign wait_clear = read_link_first_reg ? first_wait_clear : held_wait_clear;
+  assign line_clear = read_link_first_reg ? first_line_clear : held_line_clear;
 
   // READ ALLOCATION
   // An atomic in the write link stage takes the read free-list head, and a
@@ -229,11 +283,11 @@ module iocb_order_table_reads #(
   assign rt_alloc_wt_index = link_write_index;
   assign rt_alloc_id = atomic_alloc ? link_write_id : read_link_id_reg;
   assign rt_alloc_tag = atomic_alloc ? link_write_tag : read_link_tag_reg;
-  assign rt_alloc_may_issue = atomic_alloc || !stepped_line_valid;
-  assign rt_alloc_order_point = atomic_alloc || read_link_relaxed_reg || !stepped_wait_valid;
+  assign rt_alloc_may_issue = atomic_alloc || line_clear;
+  assign rt_alloc_order_point = atomic_alloc || read_link_relaxed_reg || wait_clear;
 
   // A read that cannot allocate stays in the link stage and keeps stepping
-  // its pointers past every write unlinked meanwhile.
+  // its pointers past every write that leaves meanwhile.
   wire read_link_stay;
 
   assign read_link_stay = read_link_valid_reg && !read_link_leave;
@@ -276,63 +330,99 @@ module iocb_order_table_reads #(
   assign read_link_device = read_link_rtype_reg == IOCB_RTYPE_DEVICE;
   assign read_link_ido = read_link_ido_reg;
 
-  // ALLOCATION COPIES
+  // GROUP COPIES
   // The allocation reaches the read entries one cycle later from a copy per
   // group of rows, so no decision of the link stage fans out to every entry.
-  reg [READ_GROUPS-1:0] alloc_valid_reg;
-  reg [READ_GROUPS*RT_INDEX_WIDTH-1:0] alloc_index_reg;
-  reg [READ_GROUPS*ID_WIDTH-1:0] alloc_id_reg;
-  reg [READ_GROUPS*IOCB_TAG_WIDTH-1:0] alloc_tag_reg;
-  reg [READ_GROUPS-1:0] alloc_relaxed_reg;
-  reg [READ_GROUPS-1:0] alloc_ido_reg;
-  reg [READ_GROUPS-1:0] alloc_wait_valid_reg;
-  reg [READ_GROUPS*WT_INDEX_WIDTH-1:0] alloc_wait_index_reg;
-  reg [READ_GROUPS-1:0] alloc_line_valid_reg;
-  reg [READ_GROUPS*WT_INDEX_WIDTH-1:0] alloc_line_index_reg;
-  reg [READ_GROUPS-1:0] free_valid_reg;
-  reg [READ_GROUPS*RT_INDEX_WIDTH-1:0] free_index_reg;
-  reg [READ_GROUPS-1:0] unlink_valid_reg;
-  reg [READ_GROUPS*WT_INDEX_WIDTH-1:0] unlink_index_reg;
+  // The free-list head copy also serves as the allocated index. The leaving
+  // write comes from copies of its own, loaded in the cycle before it leaves.
+  localparam ALLOC_WIDTH = ID_WIDTH + IOCB_TAG_WIDTH + 4 + 2 * WT_INDEX_WIDTH;
+  localparam LEAVE_WIDTH = WT_INDEX_WIDTH + LISTS + LIST_INDEX_WIDTH;
+
+  wire [READ_GROUPS-1:0] alloc_valid_reg;
+  wire [READ_GROUPS-1:0] free_valid_reg;
+  wire [READ_GROUPS-1:0] leave_valid_reg;
+  wire [READ_GROUPS*RT_INDEX_WIDTH-1:0] free_index_reg;
+  wire [READ_GROUPS*ID_WIDTH-1:0] alloc_id_reg;
+  wire [READ_GROUPS*IOCB_TAG_WIDTH-1:0] alloc_tag_reg;
+  wire [READ_GROUPS-1:0] alloc_relaxed_reg;
+  wire [READ_GROUPS-1:0] alloc_ido_reg;
+  wire [READ_GROUPS-1:0] alloc_wait_valid_reg;
+  wire [READ_GROUPS*WT_INDEX_WIDTH-1:0] alloc_wait_index_reg;
+  wire [READ_GROUPS-1:0] alloc_line_valid_reg;
+  wire [READ_GROUPS*WT_INDEX_WIDTH-1:0] alloc_line_index_reg;
+  wire [READ_GROUPS*WT_INDEX_WIDTH-1:0] leave_index_reg;
+  wire [READ_GROUPS*LISTS-1:0] leave_pred_valid_reg;
+  wire [READ_GROUPS*LIST_INDEX_WIDTH-1:0] leave_pred_index_reg;
+  wire [ALLOC_WIDTH-1:0] alloc_fields;
+
+  assign alloc_fields = {
+    rt_alloc_id,
+    rt_alloc_tag,
+    rt_alloc_relaxed,
+    !atomic_alloc && read_link_ido_reg,
+    !atomic_alloc && stepped_wait_valid,
+    stepped_wait_index,
+    !atomic_alloc && stepped_line_valid,
+    stepped_line_index
+  };
 
   genvar group;
 
   generate
     for (group = 0; group < READ_GROUPS; group = group + 1) begin : g_read_group
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          alloc_valid_reg[group] <= 1'b0;
-          free_valid_reg[group]  <= 1'b0;
-        end else begin
-          alloc_valid_reg[group] <= rt_alloc_valid;
-          free_valid_reg[group]  <= rt_free_valid;
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(3),
+          .RESET(1)
+      ) u_valid_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({rt_alloc_valid, rt_free_valid, unlink_valid}),
+          .q({alloc_valid_reg[group], free_valid_reg[group], leave_valid_reg[group]})
+      );
 
-      always @(posedge clk) begin
-        alloc_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] <= rt_free_index;
-        alloc_id_reg[group*ID_WIDTH+:ID_WIDTH] <= rt_alloc_id;
-        alloc_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH] <= rt_alloc_tag;
-        alloc_relaxed_reg[group] <= rt_alloc_relaxed;
-        alloc_ido_reg[group] <= !atomic_alloc && read_link_ido_reg;
-        alloc_wait_valid_reg[group] <= !atomic_alloc && stepped_wait_valid;
-        alloc_wait_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] <= stepped_wait_index;
-        alloc_line_valid_reg[group] <= !atomic_alloc && stepped_line_valid;
-        alloc_line_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] <= stepped_line_index;
-        free_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] <= rt_free_index;
-      end
+      iocb_copy_reg #(
+          .WIDTH(RT_INDEX_WIDTH)
+      ) u_free_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d(rt_free_index),
+          .q(free_index_reg[group*RT_INDEX_WIDTH+:RT_INDEX_WIDTH])
+      );
 
-      // The unlink reaches the read entries from copies of its own.
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          unlink_valid_reg[group] <= 1'b0;
-        end else begin
-          unlink_valid_reg[group] <= retire_valid;
-        end
-      end
+      iocb_copy_reg #(
+          .WIDTH(ALLOC_WIDTH)
+      ) u_alloc_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d(alloc_fields),
+          .q({
+            alloc_id_reg[group*ID_WIDTH+:ID_WIDTH],
+            alloc_tag_reg[group*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH],
+            alloc_relaxed_reg[group],
+            alloc_ido_reg[group],
+            alloc_wait_valid_reg[group],
+            alloc_wait_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH],
+            alloc_line_valid_reg[group],
+            alloc_line_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]
+          })
+      );
 
-      always @(posedge clk) begin
-        unlink_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] <= retire_index;
-      end
+      iocb_copy_reg #(
+          .WIDTH(LEAVE_WIDTH)
+      ) u_leave_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({unlink_index, leave_pred_valid_next, leave_pred_index_next}),
+          .q({
+            leave_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH],
+            leave_pred_valid_reg[group*LISTS+:LISTS],
+            leave_pred_index_reg[group*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]
+          })
+      );
     end
   endgenerate
 
@@ -346,9 +436,8 @@ module iocb_order_table_reads #(
       wire allocating;
       wire freeing;
 
-      assign allocating = alloc_valid_reg[GROUP] &&
-          alloc_index_reg[GROUP*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] == ROW_INDEX;
       assign freeing = free_index_reg[GROUP*RT_INDEX_WIDTH+:RT_INDEX_WIDTH] == ROW_INDEX;
+      assign allocating = alloc_valid_reg[GROUP] && freeing;
 
       iocb_order_table_read_entry #(
           .ID_WIDTH(ID_WIDTH),
@@ -367,10 +456,10 @@ module iocb_order_table_reads #(
           .alloc_wait_index(alloc_wait_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
           .alloc_line_valid(alloc_line_valid_reg[GROUP]),
           .alloc_line_index(alloc_line_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
-          .unlink_valid(unlink_valid_reg[GROUP]),
-          .unlink_index(unlink_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
-          .unlink_pred_valid(unlink_pred_valid),
-          .unlink_pred_index(unlink_pred_index),
+          .unlink_valid(leave_valid_reg[GROUP]),
+          .unlink_index(leave_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
+          .unlink_pred_valid(leave_pred_valid_reg[GROUP*LISTS+:LISTS]),
+          .unlink_pred_index(leave_pred_index_reg[GROUP*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]),
           .id(rt_id_flat[entry*ID_WIDTH+:ID_WIDTH]),
           .tag(rt_tag_flat[entry*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
           .may_issue(rt_may_issue[entry]),

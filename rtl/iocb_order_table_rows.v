@@ -19,6 +19,10 @@ module iocb_order_table_rows #(
     entry_read_found_wait_index,
     entry_read_found_line_valid,
     entry_read_found_line_index,
+    entry_read_wait_answer,
+    entry_read_wait_answer_leaving,
+    entry_read_line_answer,
+    entry_read_line_answer_leaving,
     unlink_pred_valid,
     unlink_pred_index,
     unlink_pred_stamp,
@@ -34,7 +38,11 @@ module iocb_order_table_rows #(
     read_found_wait_valid,
     read_found_wait_index,
     read_found_line_valid,
-    read_found_line_index
+    read_found_line_index,
+    read_wait_answer,
+    read_wait_answer_leaving,
+    read_line_answer,
+    read_line_answer_leaving
 );
 
   `include "iocb_defs.vh"
@@ -61,6 +69,10 @@ module iocb_order_table_rows #(
   input wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_wait_index;
   input wire [WRITE_TRACKERS-1:0] entry_read_found_line_valid;
   input wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] entry_read_found_line_index;
+  input wire [WRITE_TRACKERS-1:0] entry_read_wait_answer;
+  input wire [WRITE_TRACKERS-1:0] entry_read_wait_answer_leaving;
+  input wire [WRITE_TRACKERS-1:0] entry_read_line_answer;
+  input wire [WRITE_TRACKERS-1:0] entry_read_line_answer_leaving;
   output reg [LISTS-1:0] unlink_pred_valid;
   output reg [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
   output reg [LIST_STAMP_WIDTH-1:0] unlink_pred_stamp;
@@ -77,6 +89,10 @@ module iocb_order_table_rows #(
   output reg [WT_INDEX_WIDTH-1:0] read_found_wait_index;
   output wire read_found_line_valid;
   output reg [WT_INDEX_WIDTH-1:0] read_found_line_index;
+  output wire read_wait_answer;
+  output wire read_wait_answer_leaving;
+  output wire read_line_answer;
+  output wire read_line_answer_leaving;
 
   // UNLINK SELECT
   integer unlink_row;
@@ -135,6 +151,11 @@ module iocb_order_table_rows #(
 
   // READ ANSWERS
   integer read_row;
+
+  assign read_wait_answer = |entry_read_wait_answer;
+  assign read_wait_answer_leaving = |entry_read_wait_answer_leaving;
+  assign read_line_answer = |entry_read_line_answer;
+  assign read_line_answer_leaving = |entry_read_line_answer_leaving;
 
   assign read_found_wait_valid = |entry_read_found_wait_valid;
   assign read_found_line_valid = |entry_read_found_line_valid;

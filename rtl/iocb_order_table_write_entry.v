@@ -44,6 +44,9 @@ module iocb_order_table_write_entry #(
     unlink_succ_index,
     unlink_succ_chainable,
     unlink_tail,
+    retired_self,
+    retired_valid,
+    retired_index,
     live,
     id,
     tag,
@@ -63,6 +66,10 @@ module iocb_order_table_write_entry #(
     read_found_wait_index,
     read_found_line_valid,
     read_found_line_index,
+    read_wait_answer,
+    read_wait_answer_leaving,
+    read_line_answer,
+    read_line_answer_leaving,
     may_request,
     may_commit,
     chain_valid,
@@ -109,7 +116,7 @@ module iocb_order_table_write_entry #(
   input wire [LISTS-1:0] link_pred_aged;
   input wire [LISTS-1:0] link_chainable;
   input wire [LISTS-1:0] link_behind;  // the new write follows this row
-  input wire unlink_valid;
+  input wire unlink_valid;  // the write leaving in this cycle
   input wire unlink_self;
   input wire [WT_INDEX_WIDTH-1:0] unlink_index;
   input wire [LISTS-1:0] unlink_pred_valid;
@@ -120,6 +127,9 @@ module iocb_order_table_write_entry #(
   input wire [LIST_INDEX_WIDTH-1:0] unlink_succ_index;
   input wire [LISTS-1:0] unlink_succ_chainable;
   input wire [LISTS-1:0] unlink_tail;
+  input wire retired_self;  // leaves in the next cycle
+  input wire retired_valid;
+  input wire [WT_INDEX_WIDTH-1:0] retired_index;
   output wire live;
   output wire [ID_WIDTH-1:0] id;
   output wire [IOCB_TAG_WIDTH-1:0] tag;
@@ -139,6 +149,10 @@ module iocb_order_table_write_entry #(
   output wire [WT_INDEX_WIDTH-1:0] read_found_wait_index;
   output wire read_found_line_valid;
   output wire [WT_INDEX_WIDTH-1:0] read_found_line_index;
+  output wire read_wait_answer;  // answers the read in the next cycle
+  output wire read_wait_answer_leaving;  // and that answer leaves then
+  output wire read_line_answer;
+  output wire read_line_answer_leaving;
   output wire may_request;
   output wire may_commit;
   output wire chain_valid;
@@ -340,7 +354,7 @@ module iocb_order_table_write_entry #(
       ({WT_INDEX_WIDTH{read_bound_line_reg}} & pred_line_index);
 
   // NEXT STATE
-  // The unlink of a retire is applied one cycle after wt_retire.
+  // A retired write leaves two cycles after wt_retire.
   wire is_new;
   reg [LISTS-1:0] pred_leaving;
   reg [LISTS-1:0] succ_leaving;
@@ -360,6 +374,49 @@ module iocb_order_table_write_entry #(
           aging(pred_stamp_reg[leave_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]);
     end
   end
+
+  // READ ANSWER OF L
+  // The row's answer in the link stage follows from its next state, which
+  // only a leaving write changes for a live row, so the table can reduce and
+  // register the valid bits already in T.
+  reg [LISTS-1:0] pred_valid_after;
+  reg [LIST_INDEX_WIDTH-1:0] pred_index_after;
+  integer after_list;
+
+  always @* begin
+    for (after_list = 0; after_list < LISTS; after_list = after_list + 1) begin
+      pred_valid_after[after_list] = pred_leaving[after_list] ? unlink_pred_valid[after_list] :
+          pred_valid_reg[after_list];
+      pred_index_after[after_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] = pred_leaving[after_list] ?
+          unlink_pred_index[after_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+          pred_index_reg[after_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+    end
+  end
+
+  wire wait_after_valid;
+  wire [WT_INDEX_WIDTH-1:0] wait_after_index;
+  wire [WT_INDEX_WIDTH-1:0] line_after_index;
+  wire wait_self;
+  wire line_self;
+
+  assign wait_after_valid = read_key_ido ? pred_valid_after[LIST_TAG] : pred_valid_after[LIST_ID];
+  assign wait_after_index = read_key_ido ?
+      pred_index_after[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
+      pred_index_after[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  assign line_after_index = pred_index_after[LIST_LINE*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  assign wait_self = read_tail_wait && !unlink_self;
+  assign line_self = read_tail_line && !unlink_self;
+
+  assign read_wait_answer = wait_self ||
+      ((read_tail_wait || read_bound_wait) && wait_after_valid);
+  assign read_wait_answer_leaving = wait_self ? retired_self :
+      (read_tail_wait || read_bound_wait) && wait_after_valid && retired_valid &&
+      wait_after_index == retired_index;
+  assign read_line_answer = line_self ||
+      ((read_tail_line || read_bound_line) && pred_valid_after[LIST_LINE]);
+  assign read_line_answer_leaving = line_self ? retired_self :
+      (read_tail_line || read_bound_line) && pred_valid_after[LIST_LINE] && retired_valid &&
+      line_after_index == retired_index;
 
   always @* begin
     live_next = live_reg;
@@ -471,9 +528,11 @@ module iocb_order_table_write_entry #(
   end
 
   // ELIGIBILITY
-  // Loaded from the next state, so the outputs leave registers. A retire
-  // shows one cycle after its unlink. A write that waits on a list and is not
-  // relaxed keeps its chain successor there whatever its predecessors,
+  // Loaded from the next state, so the outputs leave registers. A retired
+  // row clears its own outputs already in its leave cycle, because the write
+  // tracker may allocate it again in that cycle. Its neighbours show the
+  // retire one cycle after it has left. A write that waits on a list and is
+  // not relaxed keeps its chain successor there whatever its predecessors,
   // because it only commits once every older write of that list has.
   reg may_request_reg;
   reg may_commit_reg;
@@ -495,10 +554,11 @@ module iocb_order_table_write_entry #(
       chain_valid_reg <= 1'b0;
       chain_index_reg <= {WT_INDEX_WIDTH{1'b0}};
     end else begin
-      may_request_reg <= live_next && !pred_valid_next[LIST_LINE] && !barrier_blocked;
-      may_commit_reg <= live_next && !barrier_blocked &&
+      may_request_reg <= live_next && !retired_self && !pred_valid_next[LIST_LINE] &&
+          !barrier_blocked;
+      may_commit_reg <= live_next && !retired_self && !barrier_blocked &&
           (relaxed_next || !(ido_next ? pred_valid_next[LIST_TAG] : pred_valid_next[LIST_ID]));
-      chain_valid_reg <= id_chain_next || tag_chain_next;
+      chain_valid_reg <= (id_chain_next || tag_chain_next) && !retired_self;
       chain_index_reg <= id_chain_next ? succ_index_next[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
           tag_chain_next ? succ_index_next[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
           {WT_INDEX_WIDTH{1'b0}};

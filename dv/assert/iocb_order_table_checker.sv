@@ -61,7 +61,14 @@ module iocb_order_table_checker #(
     read_link_valid,
     unlink_valid,
     unlink_group_valid,
-    read_unlink_valid
+    leave_valid,
+    leave_group_valid,
+    read_leave_valid,
+    leave_onehot,
+    rt_alloc_may_issue,
+    rt_alloc_order_point,
+    stepped_may_issue,
+    stepped_order_point
 );
 
   `include "iocb_defs.vh"
@@ -131,7 +138,14 @@ module iocb_order_table_checker #(
   input logic read_link_valid;
   input logic unlink_valid;
   input logic [WRITE_GROUPS-1:0] unlink_group_valid;
-  input logic [READ_GROUPS-1:0] read_unlink_valid;
+  input logic leave_valid;
+  input logic [WRITE_GROUPS:0] leave_group_valid;
+  input logic [READ_GROUPS-1:0] read_leave_valid;
+  input logic [WRITE_TRACKERS-1:0] leave_onehot;
+  input logic rt_alloc_may_issue;
+  input logic rt_alloc_order_point;
+  input logic stepped_may_issue;  // from the reduced and stepped answers
+  input logic stepped_order_point;
 
   // INPUT HANDSHAKES
   // A stalled write line may have its stamp raised to the read floor.
@@ -210,9 +224,11 @@ module iocb_order_table_checker #(
       wt_retire_valid |-> entry_live[wt_retire_index])
   else $error("%m: retire of write tracker %0d, which is not linked", wt_retire_index);
 
+  // A row leaving in this cycle may be offered, because it is linked again
+  // only in the link stage of the next cycle.
   free_head_unused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wt_free_valid |-> !entry_live[wt_free_index] &&
+      wt_free_valid |-> !(entry_live[wt_free_index] && !leave_onehot[wt_free_index]) &&
       !(link_write_live && link_write_index_reg == wt_free_index))
   else $error("%m: write tracker %0d offered while in use", wt_free_index);
 
@@ -251,9 +267,29 @@ module iocb_order_table_checker #(
   // REGISTER COPIES
   unlink_copies_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unlink_group_valid == {WRITE_GROUPS{unlink_valid}} &&
-      read_unlink_valid == {READ_GROUPS{unlink_valid}})
+      unlink_group_valid == {WRITE_GROUPS{unlink_valid}})
   else $error("%m: a group copy of the pending unlink differs from the unlink register");
+
+  leave_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_group_valid == {(WRITE_GROUPS + 1) {leave_valid}} &&
+      read_leave_valid == {READ_GROUPS{leave_valid}} &&
+      leave_valid == (leave_onehot != '0) && $onehot0(leave_onehot))
+  else $error("%m: a copy of the leaving write differs from the others");
+
+  leave_after_unlink :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlink_valid |=> leave_valid)
+  else $error("%m: a retired write did not leave in the next cycle");
+
+  // The allocation bits come from registered answer bits, and must agree
+  // with the reduced answers stepped past the leaving write.
+  alloc_bits_from_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_alloc_valid |-> rt_alloc_may_issue == stepped_may_issue &&
+      rt_alloc_order_point == stepped_order_point)
+  else $error("%m: allocation bits may_issue %b order_point %b, stepped answers give %b %b",
+              rt_alloc_may_issue, rt_alloc_order_point, stepped_may_issue, stepped_order_point);
 
   // LIST SHAPE
   genvar entry;
@@ -365,5 +401,13 @@ bind iocb_order_table iocb_order_table_checker #(
     .read_link_valid(read_link_valid),
     .unlink_valid(unlink_valid_reg),
     .unlink_group_valid(unlink_group_valid_reg),
-    .read_unlink_valid(u_reads.unlink_valid_reg)
+    .leave_valid(link_leave_valid),
+    .leave_group_valid(leave_valid_reg),
+    .read_leave_valid(u_reads.leave_valid_reg),
+    .leave_onehot(leave_onehot_reg),
+    .rt_alloc_may_issue(rt_alloc_may_issue),
+    .rt_alloc_order_point(rt_alloc_order_point),
+    .stepped_may_issue(atomic_in_link || !u_reads.stepped_line_valid),
+    .stepped_order_point(atomic_in_link || u_reads.read_link_relaxed_reg ||
+                         !u_reads.stepped_wait_valid)
 );

@@ -149,19 +149,24 @@ module iocb_read_order_checker #(
   // ALLOCATION BITS
   // The read entry shows a read from the second cycle after its rt_alloc,
   // and the read tracker keeps rt_alloc_order_point until then. A retire
-  // shows on the entries one cycle later than in the record.
+  // shows in rt_alloc one cycle later than in the record, and on the entries
+  // two cycles later, even when the write tracker is allocated again in the
+  // second cycle.
   logic alloc_last_valid;
   logic [RT_INDEX_WIDTH-1:0] alloc_last_index;
   logic alloc_last_point;
   logic [WRITE_TRACKERS-1:0] retired_last;
+  logic [WRITE_TRACKERS-1:0] retired_before_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_last_valid <= 1'b0;
       retired_last <= '0;
+      retired_before_last <= '0;
     end else begin
       alloc_last_valid <= rt_alloc_valid;
       retired_last <= retire_onehot;
+      retired_before_last <= retired_last;
     end
   end
 
@@ -193,7 +198,8 @@ module iocb_read_order_checker #(
       assign waits_on = alloc_here ? (rt_alloc_relaxed ? '0 : link_waits_on) :
           waits_on_flat[read*WRITE_TRACKERS+:WRITE_TRACKERS];
       assign blocking = waits_on & live;
-      assign blocking_shown = waits_on & (live | (retired_last & ~alloc_onehot));
+      assign blocking_shown = waits_on & (live | (retired_last & ~alloc_onehot) |
+          (alloc_here ? '0 : retired_before_last));
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin

@@ -30,6 +30,7 @@ module iocb_order_lists_checker #(
     unlink_valid,
     unlink_index,
     unlink_onehot,
+    leave_onehot,
     link_write_live,
     link_write_index,
     link_pred_valid,
@@ -67,6 +68,7 @@ module iocb_order_lists_checker #(
   input wire unlink_valid;
   input wire [WT_INDEX_WIDTH-1:0] unlink_index;
   input wire [WRITE_TRACKERS-1:0] unlink_onehot;
+  input wire [WRITE_TRACKERS-1:0] leave_onehot;
   input wire link_write_live;
   input wire [WT_INDEX_WIDTH-1:0] link_write_index;
   input wire [LISTS-1:0] link_pred_valid;
@@ -78,6 +80,7 @@ module iocb_order_lists_checker #(
   reg [WRITE_TRACKERS-1:0] linking;
   wire [WRITE_TRACKERS-1:0] alloc_onehot;
   wire [WRITE_TRACKERS-1:0] tracked;
+  wire [WRITE_TRACKERS-1:0] ordered;
   integer stage;
 
   assign alloc_onehot = {{(WRITE_TRACKERS - 1) {1'b0}}, wt_alloc_valid} << wt_alloc_index;
@@ -97,9 +100,12 @@ module iocb_order_lists_checker #(
     end
   end
 
-  // The rows in the lists, the writes still to be linked and the row whose
-  // unlink is pending.
-  assign tracked = shadow_live | unlink_onehot;
+  // The rows in the lists, the writes still to be linked and the rows of the
+  // two writes retired in the last two cycles. The record orders a write
+  // allocated after a retire against nothing retired, so the order checks
+  // leave out the row that leaves in this cycle.
+  assign tracked = shadow_live | unlink_onehot | leave_onehot;
+  assign ordered = shadow_live | unlink_onehot;
 
   // PENDING UNLINK
   unlink_one_row :
@@ -112,6 +118,12 @@ module iocb_order_lists_checker #(
   unlink_row_retired :
   assert property (@(posedge clk) disable iff (!rst_n)
       (unlink_onehot & ~(entry_live & ~shadow_live)) == {WRITE_TRACKERS{1'b0}});
+  leave_one_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave_onehot & (leave_onehot - 1'b1)) == {WRITE_TRACKERS{1'b0}});
+  leave_row_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave_onehot & ~(entry_live & ~shadow_live & ~unlink_onehot)) == {WRITE_TRACKERS{1'b0}});
 
   // ROWS AGAINST THE RECORD
   rows_tracked :
@@ -131,7 +143,8 @@ module iocb_order_lists_checker #(
 
   // LINK STAGE
   // The write in the link stage goes behind the youngest row of its list
-  // that stays, so the hit registers and bypasses must name that row.
+  // that stays after this cycle, so the hit registers and bypasses must name
+  // that row. A write retired in the cycle before is still such a row.
   generate
     for (list = LIST_ID; list <= LIST_TAG; list = list + 1) begin : g_link
       wire [WRITE_TRACKERS-1:0] candidates;
@@ -140,7 +153,7 @@ module iocb_order_lists_checker #(
       assign pred = link_pred_index[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
 
       for (row = 0; row < WRITE_TRACKERS; row = row + 1) begin : g_row
-        assign candidates[row] = entry_live[row] && !unlink_onehot[row] &&
+        assign candidates[row] = entry_live[row] && !leave_onehot[row] &&
             shadow_id_flat[row*ID_WIDTH+:ID_WIDTH] ==
             shadow_id_flat[link_write_index*ID_WIDTH+:ID_WIDTH] &&
             (list == LIST_ID ||
@@ -177,7 +190,7 @@ module iocb_order_lists_checker #(
       linking_youngest :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(linking[row] &&
-            ((tracked & ~linking & ~shadow_older_flat[row*WRITE_TRACKERS+:WRITE_TRACKERS]) !=
+            ((ordered & ~linking & ~shadow_older_flat[row*WRITE_TRACKERS+:WRITE_TRACKERS]) !=
              {WRITE_TRACKERS{1'b0}})));
 
       for (other = 0; other < WRITE_TRACKERS; other = other + 1) begin : g_other
@@ -188,7 +201,7 @@ module iocb_order_lists_checker #(
         wire same_id;
         wire same_tag;
 
-        assign both = tracked[row] && tracked[other];
+        assign both = ordered[row] && ordered[other];
         assign other_before = shadow_older_flat[row*WRITE_TRACKERS+other];
         assign row_before = shadow_older_flat[other*WRITE_TRACKERS+row];
         assign same_id = shadow_id_flat[row*ID_WIDTH+:ID_WIDTH] ==
@@ -199,7 +212,7 @@ module iocb_order_lists_checker #(
 
         if (row == other) begin : g_self
           order_irreflexive :
-          assert property (@(posedge clk) disable iff (!rst_n) !(tracked[row] && other_before));
+          assert property (@(posedge clk) disable iff (!rst_n) !(ordered[row] && other_before));
         end else begin : g_pair
           order_total :
           assert property (@(posedge clk) disable iff (!rst_n) !(both && other_before == row_before));
@@ -208,7 +221,7 @@ module iocb_order_lists_checker #(
             if (third != row && third != other) begin : g_distinct
               order_transitive :
               assert property (@(posedge clk) disable iff (!rst_n)
-                  !(both && tracked[third] && other_before &&
+                  !(both && ordered[third] && other_before &&
                     shadow_older_flat[other*WRITE_TRACKERS+third] &&
                     !shadow_older_flat[row*WRITE_TRACKERS+third]));
             end
@@ -336,7 +349,8 @@ module iocb_order_entry_checker #(
     succ_chainable_reg,
     may_commit_reg,
     chain_valid_reg,
-    chain_index_reg
+    chain_index_reg,
+    unlink_self
 );
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
@@ -356,6 +370,7 @@ module iocb_order_entry_checker #(
   input wire may_commit_reg;
   input wire chain_valid_reg;
   input wire [WT_INDEX_WIDTH-1:0] chain_index_reg;
+  input wire unlink_self;  // the row leaves in this cycle
 
   wire waits;
   wire id_chain;
@@ -374,7 +389,8 @@ module iocb_order_entry_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(may_commit_reg && !(live_reg && (relaxed_reg || !waits))));
   chain_from_state :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_valid_reg == (id_chain || tag_chain));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain_valid_reg == ((id_chain || tag_chain) && !unlink_self));
   chain_index_from_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(chain_valid_reg && chain_index_reg != chain_index));
@@ -427,5 +443,107 @@ module iocb_order_copy_checker #(
   wkey_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       wkey_id == wline_id && wkey_tag == wline_tag && wkey_line == wline_line);
+
+endmodule
+
+// The leave registers hold the state of the row that leaves in this cycle,
+// and every copy holds the same.
+module iocb_order_leave_checker #(
+    parameter WRITE_TRACKERS = 4,
+    parameter COPIES = 2
+) (
+    clk,
+    rst_n,
+    leave_onehot,
+    copy_valid,
+    copy_index_flat,
+    copy_pred_valid_flat,
+    copy_pred_index_flat,
+    copy_succ_valid_flat,
+    copy_succ_index_flat,
+    copy_succ_chainable_flat,
+    copy_tail_flat,
+    entry_pred_valid,
+    entry_pred_index,
+    entry_succ_valid,
+    entry_succ_index,
+    entry_succ_chainable,
+    entry_tail
+);
+
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam LISTS = 3;
+  localparam LIST_INDEX_WIDTH = LISTS * WT_INDEX_WIDTH;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [WRITE_TRACKERS-1:0] leave_onehot;
+  input wire [COPIES-1:0] copy_valid;
+  input wire [COPIES*WT_INDEX_WIDTH-1:0] copy_index_flat;
+  input wire [COPIES*LISTS-1:0] copy_pred_valid_flat;
+  input wire [COPIES*LIST_INDEX_WIDTH-1:0] copy_pred_index_flat;
+  input wire [COPIES*LISTS-1:0] copy_succ_valid_flat;
+  input wire [COPIES*LIST_INDEX_WIDTH-1:0] copy_succ_index_flat;
+  input wire [COPIES*LISTS-1:0] copy_succ_chainable_flat;
+  input wire [COPIES*LISTS-1:0] copy_tail_flat;
+  input wire [WRITE_TRACKERS*LISTS-1:0] entry_pred_valid;
+  input wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_pred_index;
+  input wire [WRITE_TRACKERS*LISTS-1:0] entry_succ_valid;
+  input wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_succ_index;
+  input wire [WRITE_TRACKERS*LISTS-1:0] entry_succ_chainable;
+  input wire [WRITE_TRACKERS*LISTS-1:0] entry_tail;
+
+  wire [WT_INDEX_WIDTH-1:0] index;
+
+  assign index = copy_index_flat[WT_INDEX_WIDTH-1:0];
+
+  leave_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leave_onehot == ({{(WRITE_TRACKERS - 1) {1'b0}}, copy_valid[0]} << index));
+
+  genvar copy;
+  genvar list;
+
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      leave_copy_agrees :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          copy_valid[copy] == copy_valid[0] &&
+          !(copy_valid[0] &&
+            (copy_index_flat[copy*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] != index ||
+             copy_pred_valid_flat[copy*LISTS+:LISTS] != copy_pred_valid_flat[LISTS-1:0] ||
+             copy_pred_index_flat[copy*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH] !=
+             copy_pred_index_flat[LIST_INDEX_WIDTH-1:0] ||
+             copy_succ_valid_flat[copy*LISTS+:LISTS] != copy_succ_valid_flat[LISTS-1:0] ||
+             copy_succ_index_flat[copy*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH] !=
+             copy_succ_index_flat[LIST_INDEX_WIDTH-1:0] ||
+             copy_succ_chainable_flat[copy*LISTS+:LISTS] != copy_succ_chainable_flat[LISTS-1:0] ||
+             copy_tail_flat[copy*LISTS+:LISTS] != copy_tail_flat[LISTS-1:0])));
+    end
+
+    for (list = 0; list < LISTS; list = list + 1) begin : g_list
+      localparam SLOT = list;
+      wire [WT_INDEX_WIDTH-1:0] row_pred;
+      wire [WT_INDEX_WIDTH-1:0] row_succ;
+
+      assign row_pred = entry_pred_index[(index*LISTS+list)*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+      assign row_succ = entry_succ_index[(index*LISTS+list)*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+
+      leave_pred_of_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(copy_valid[0] &&
+            (copy_pred_valid_flat[SLOT] != entry_pred_valid[index*LISTS+list] ||
+             (entry_pred_valid[index*LISTS+list] &&
+              copy_pred_index_flat[SLOT*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] != row_pred))));
+      leave_succ_of_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(copy_valid[0] &&
+            (copy_succ_valid_flat[SLOT] != entry_succ_valid[index*LISTS+list] ||
+             copy_tail_flat[SLOT] != entry_tail[index*LISTS+list] ||
+             (entry_succ_valid[index*LISTS+list] &&
+              (copy_succ_index_flat[SLOT*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] != row_succ ||
+               copy_succ_chainable_flat[SLOT] != entry_succ_chainable[index*LISTS+list])))));
+    end
+  endgenerate
 
 endmodule

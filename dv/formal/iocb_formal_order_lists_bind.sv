@@ -36,6 +36,7 @@ bind iocb_order_table iocb_order_lists_checker #(
     .unlink_valid(unlink_valid_reg),
     .unlink_index(unlink_index_reg),
     .unlink_onehot(unlink_onehot_reg),
+    .leave_onehot(leave_onehot_reg),
     .link_write_live(link_write_live),
     .link_write_index(link_write_index_reg),
     .link_pred_valid(link_pred_valid),
@@ -69,7 +70,8 @@ bind iocb_order_table_write_entry iocb_order_entry_checker #(
     .succ_chainable_reg(succ_chainable_reg),
     .may_commit_reg(may_commit_reg),
     .chain_valid_reg(chain_valid_reg),
-    .chain_index_reg(chain_index_reg)
+    .chain_index_reg(chain_index_reg),
+    .unlink_self(unlink_self)
 );
 
 bind iocb_formal_order_table iocb_order_copy_checker #(
@@ -89,4 +91,27 @@ bind iocb_formal_order_table iocb_order_copy_checker #(
     .wkey_id(u_order_table.wkey_id_reg[ID_WIDTH-1:0]),
     .wkey_tag(u_order_table.wkey_tag_reg[IOCB_TAG_WIDTH-1:0]),
     .wkey_line(u_order_table.wkey_line_reg[LINE_ADDR_WIDTH-1:0])
+);
+
+bind iocb_order_table iocb_order_leave_checker #(
+    .WRITE_TRACKERS(WRITE_TRACKERS),
+    .COPIES(LEAVE_COPIES)
+) u_order_leave_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .leave_onehot(leave_onehot_reg),
+    .copy_valid(leave_valid_reg),
+    .copy_index_flat(leave_index_reg),
+    .copy_pred_valid_flat(leave_pred_valid_reg),
+    .copy_pred_index_flat(leave_pred_index_reg),
+    .copy_succ_valid_flat(leave_succ_valid_reg),
+    .copy_succ_index_flat(leave_succ_index_reg),
+    .copy_succ_chainable_flat(leave_succ_chainable_reg),
+    .copy_tail_flat(leave_tail_reg),
+    .entry_pred_valid(entry_pred_valid),
+    .entry_pred_index(entry_pred_index),
+    .entry_succ_valid(entry_succ_valid),
+    .entry_succ_index(entry_succ_index),
+    .entry_succ_chainable(entry_succ_chainable),
+    .entry_tail(entry_tail)
 );

@@ -90,6 +90,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "meet_read_commit": begin iocb_test_meet_read_commit test = new(env); return test; end
     "meet_device_retire": begin iocb_test_meet_device_retire test = new(env); return test; end
     "sweep_retire": begin iocb_test_sweep_retire test = new(env); return test; end
+    "sweep_leave_link": begin iocb_test_sweep_leave_link test = new(env); return test; end
     "sweep_read_write": begin iocb_test_sweep_read_write test = new(env); return test; end
     "sweep_barrier_stall": begin iocb_test_sweep_barrier_stall test = new(env); return test; end
     "sweep_frontier": begin iocb_test_sweep_frontier test = new(env); return test; end

@@ -1505,3 +1505,84 @@ class iocb_test_read_younger_grant extends iocb_sweep_test;
     wait_quiet_bounded($sformatf("the end of %s", where));
   endtask
 endclass
+
+// CHAINED RETIRE AND A NEW WRITE OF THE LINE
+// Writes A (line 1) and B (line 2) of ID 1 are granted, A late, so B
+// commits through the chain in the cycle after A. Write C of ID 1 to line 2
+// is accepted from six cycles before to six cycles after A's commit. B
+// leaves the lists while A's leave registers are still in use, and C is
+// linked behind B or behind what B leaves. C must commit after B, and ask
+// for line 2 only after B's commit.
+class iocb_test_sweep_leave_link extends iocb_sweep_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    for (int offset = -6; offset <= 6; offset++) begin
+      for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+        int actual;
+        leave_case(offset, actual);
+        if (actual == offset) break;
+      end
+    end
+    check_sweep("leave_link", 0, -6, 6);
+  endtask
+
+  task leave_case(int offset, output int actual);
+    int             start = now();
+    int             base;
+    bit [41:0]      first_line = fresh(3);
+    bit [41:0]      second_line = first_line + 2;
+    string          where = $sformatf("leave_link, aimed at %0d", offset);
+    iocb_axi_burst  first_write = line_burst(1, 1, first_line, 1);
+    iocb_axi_burst  second_write = line_burst(1, 1, second_line, 1);
+    iocb_axi_burst  third_write = line_burst(1, 1, second_line, 1);
+    port_event      first_back;
+    port_event      accept;
+    port_event_list accepts;
+    port_event_list second_backs;
+    port_event_list requests;
+
+    env.home.answer_line_at(first_line, NEVER);
+    env.send(first_write);
+    env.send(second_write);
+    wait_port(PORT_WRITE_REQUEST, first_line, start, $sformatf("the ownership request of line %h", first_line));
+    wait_port(PORT_GRANT, second_line, start, $sformatf("the grant of line %h", second_line));
+    base = now() + commit_delay + 12;
+    env.home.answer_line_at(first_line, base - commit_delay);
+    send_at(third_write, base + offset);
+    wait_quiet_bounded($sformatf("the end of %s", where));
+
+    first_back = first(PORT_WRITE_BACK, first_line, start);
+    second_backs = find(PORT_WRITE_BACK, second_line, start);
+    requests = find(PORT_WRITE_REQUEST, second_line, start);
+    accepts = find(PORT_AW, second_line, start);
+    accept = (accepts.size() == 2) ? accepts[1] : null;
+    actual = NEVER;
+    if (first_back == null || accept == null) begin
+      env.fail($sformatf("%s: the first write-back or the acceptance of the third write is missing", where));
+      return;
+    end
+    note_lag(third_write, base + offset, accept);
+    actual = accept.cycle - first_back.cycle;
+    reached[actual]++;
+    $display("leave_link: aimed at %0d, acceptance at the first commit %0d", offset, actual);
+
+    check_one_write_back(first_line, start, where);
+    if (second_backs.size() != 2 || requests.size() != 2) begin
+      env.fail($sformatf("%s: line %h asked for %0d times and written back %0d times, expected 2 and 2", where,
+                         second_line, requests.size(), second_backs.size()));
+      return;
+    end
+    if (second_backs[0].cycle <= first_back.cycle)
+      env.fail($sformatf("%s: second write committed in cycle %0d, first in cycle %0d", where,
+                         second_backs[0].cycle, first_back.cycle));
+    if (requests[1].cycle < second_backs[0].cycle)
+      env.fail($sformatf("%s: third write asked for line %h in cycle %0d, second committed in cycle %0d", where,
+                         second_line, requests[1].cycle, second_backs[0].cycle));
+  endtask
+endclass

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/iocb_copy_reg.v
 rtl/iocb_order_table_write_entry.v
 rtl/iocb_order_table_read_entry.v
 rtl/iocb_order_table_reads.v

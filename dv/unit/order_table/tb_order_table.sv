@@ -460,7 +460,8 @@ module tb_order_table #(
 
   // EXPECTED ELIGIBILITY
   // The outputs are registers of the linked state, so a write transferred in
-  // cycle t shows from t + 2 and a retire in cycle t until t + 1. A write that
+  // cycle t shows from t + 2. A retire in cycle t shows on the write itself
+  // until t + 1 and on the other writes until t + 2. A write that
   // waits on a list and is not relaxed keeps its chain successor there
   // whatever its predecessors. Writes chain on the other list only without a
   // predecessor there.
@@ -503,7 +504,7 @@ module tb_order_table #(
 
   task automatic check_eligibility();
     write_record view[$];
-    model.visible(cycle - 1, view);
+    model.visible(cycle - 2, view);
 
     for (int index = 0; index < WRITE_TRACKERS; index++) begin
       write_record write;
@@ -513,7 +514,8 @@ module tb_order_table #(
       int chain_index;
       write = null;
       foreach (view[position]) begin
-        if (view[position].index == index && view[position].transfer_cycle <= cycle - 2) begin
+        if (view[position].index == index && view[position].transfer_cycle <= cycle - 2 &&
+            (view[position].live || view[position].retire_cycle >= cycle - 1)) begin
           write = view[position];
         end
       end
@@ -522,8 +524,8 @@ module tb_order_table #(
       expect_chain = 1'b0;
       chain_index = 0;
       if (write != null) begin
-        expect_request = model.may_request_at(write, cycle - 1) && !blocked_last[index];
-        expect_commit = model.may_commit_at(write, cycle - 1) && !blocked_last[index];
+        expect_request = model.may_request_at(write, cycle - 2) && !blocked_last[index];
+        expect_commit = model.may_commit_at(write, cycle - 2) && !blocked_last[index];
         expected_chain(write, view, expect_chain, chain_index);
       end
       checks += 3;
@@ -551,13 +553,13 @@ module tb_order_table #(
       read = tracker_read[index];
       if (read != null && read.alloc_cycle < cycle - 1) begin
         checks += 2;
-        if (rt_may_issue[index] !== model.may_issue_at(read, cycle - 1)) begin
+        if (rt_may_issue[index] !== model.may_issue_at(read, cycle - 2)) begin
           fail($sformatf("read tracker %0d may_issue %b, expected %b", index, rt_may_issue[index],
-                         model.may_issue_at(read, cycle - 1)));
+                         model.may_issue_at(read, cycle - 2)));
         end
-        if (rt_order_point[index] !== model.order_point_at(read, cycle - 1)) begin
+        if (rt_order_point[index] !== model.order_point_at(read, cycle - 2)) begin
           fail($sformatf("read tracker %0d order_point %b, expected %b", index,
-                         rt_order_point[index], model.order_point_at(read, cycle - 1)));
+                         rt_order_point[index], model.order_point_at(read, cycle - 2)));
         end
       end
     end
@@ -791,12 +793,12 @@ module tb_order_table #(
                 "read allocation fields differ from the line");
     expect_true(rt_alloc_id === read.id[ID_WIDTH-1:0] && rt_alloc_tag === read.tag[IOCB_TAG_WIDTH-1:0],
                 "read allocation ID or tag differs from the line");
-    expect_true(rt_alloc_may_issue === model.may_issue_at(read, cycle),
+    expect_true(rt_alloc_may_issue === model.may_issue_at(read, cycle - 1),
                 $sformatf("read tracker %0d may_issue %b with its allocation, expected %b",
-                          index, rt_alloc_may_issue, model.may_issue_at(read, cycle)));
-    expect_true(rt_alloc_order_point === model.order_point_at(read, cycle),
+                          index, rt_alloc_may_issue, model.may_issue_at(read, cycle - 1)));
+    expect_true(rt_alloc_order_point === model.order_point_at(read, cycle - 1),
                 $sformatf("read tracker %0d order_point %b with its allocation, expected %b",
-                          index, rt_alloc_order_point, model.order_point_at(read, cycle)));
+                          index, rt_alloc_order_point, model.order_point_at(read, cycle - 1)));
     read.index = index;
     read.alloc_cycle = cycle;
     tracker_read[index] = read;
