@@ -413,9 +413,7 @@ module iocb_order_table #(
   reg [BARRIER_COUNT_WIDTH-1:0] barrier_count_reg;  // allocated, no bdone yet
 
   // WRITE LINKED IN THE LAST CYCLE
-  reg [WT_INDEX_WIDTH-1:0] previous_write_index_reg;
-  reg [IOCB_STAMP_WIDTH-1:0] previous_write_stamp_reg;
-  reg previous_write_aged_reg;
+  wire [WT_INDEX_WIDTH-1:0] previous_write_index_reg;
 
   // TRANSFER
   // Every ready comes from registers of the previous cycle. The class of the
@@ -482,7 +480,7 @@ module iocb_order_table #(
   // The write in the link stage is not a row yet, and the read may be taken
   // with an older write. Both compares use the key copies and are
   // registered like the row hits.
-  reg [LISTS-1:0] write_bypass_reg;
+  reg [LISTS-1:0] write_bypass_next;
   reg read_bypass_wait_reg;
   reg read_bypass_line_reg;
   reg read_pair_wait_reg;
@@ -516,18 +514,20 @@ module iocb_order_table #(
   assign pair_same_wait = write_key_id == read_key_id &&
       (!read_key_ido || write_key_tag == read_key_tag);
 
+  always @* begin
+    write_bypass_next[LIST_ID] = link_write_live && link_id_match;
+    write_bypass_next[LIST_TAG] = link_write_live && link_id_match &&
+        write_key_tag == link_write_tag_reg;
+    write_bypass_next[LIST_LINE] = link_write_live && write_key_line == link_write_line_reg;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_bypass_reg <= {LISTS{1'b0}};
       read_bypass_wait_reg <= 1'b0;
       read_bypass_line_reg <= 1'b0;
       read_pair_wait_reg <= 1'b0;
       read_pair_line_reg <= 1'b0;
     end else begin
-      write_bypass_reg[LIST_ID] <= link_write_live && link_id_match;
-      write_bypass_reg[LIST_TAG] <= link_write_live && link_id_match &&
-          write_key_tag == link_write_tag_reg;
-      write_bypass_reg[LIST_LINE] <= link_write_live && write_key_line == link_write_line_reg;
       read_bypass_wait_reg <= link_write_live && link_same_wait &&
           stamp_older(link_write_stamp_reg, read_key_stamp);
       read_bypass_line_reg <= link_write_live && link_write_line_reg == read_key_line &&
@@ -634,36 +634,92 @@ module iocb_order_table #(
   // WRITE LINK
   // The write linked at the end of the transfer cycle wins over the table.
   // The predecessor found may be the write leaving in this cycle, in which
-  // case the new write goes behind that write's own predecessor.
-  reg [LISTS-1:0] link_pred_valid;
-  reg [LIST_INDEX_WIDTH-1:0] link_pred_index;
-  reg [LIST_STAMP_WIDTH-1:0] link_pred_stamp;
-  reg [LISTS-1:0] link_pred_aged;
-  reg [LISTS-1:0] link_chainable;
-  integer link_list;
+  // case the new write goes behind that write's own predecessor. Each group
+  // of rows gets the answer from its own copies of the bypass and leave
+  // registers, because the answer is written into the new row in this cycle.
+  // The last copy serves the leave register load and the read side.
+  wire [LEAVE_COPIES*LISTS-1:0] bypass_copy;
+  wire [LEAVE_COPIES*WT_INDEX_WIDTH-1:0] previous_index_copy;
+  wire [LEAVE_COPIES*IOCB_STAMP_WIDTH-1:0] previous_stamp_copy;
+  wire [LEAVE_COPIES-1:0] previous_aged_copy;
+  reg [LEAVE_COPIES*LISTS-1:0] copy_pred_valid;
+  reg [LEAVE_COPIES*LIST_INDEX_WIDTH-1:0] copy_pred_index;
+  // The last copy's stamps and age bits have no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LEAVE_COPIES*LIST_STAMP_WIDTH-1:0] copy_pred_stamp;
+  reg [LEAVE_COPIES*LISTS-1:0] copy_pred_aged;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire previous_aged_next;
 
-  always @* begin
-    link_pred_valid = write_found_valid | write_bypass_reg;
-    link_pred_index = write_found_index;
-    link_pred_stamp = write_found_stamp;
-    link_pred_aged  = write_found_aged;
+  assign previous_aged_next = stamp_older(link_write_stamp_reg, frontier_reg[IOCB_STAMP_WIDTH-1:0]);
 
-    for (link_list = 0; link_list < LISTS; link_list = link_list + 1) begin
-      if (write_bypass_reg[link_list]) begin
-        link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] = previous_write_index_reg;
-        link_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] = previous_write_stamp_reg;
-        link_pred_aged[link_list] = previous_write_aged_reg;
-      end else if (write_found_valid[link_list] && link_leave_valid &&
-          write_found_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == link_leave_index) begin
-        link_pred_valid[link_list] = link_leave_pred_valid[link_list];
-        link_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
-            link_leave_pred_index[link_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
-        link_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
-            link_leave_pred_stamp[link_list*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
-        link_pred_aged[link_list] = link_leave_pred_aged[link_list];
+  generate
+    for (group = 0; group < LEAVE_COPIES; group = group + 1) begin : g_link
+      localparam PRED = group * LISTS;
+      integer list;
+
+      iocb_copy_reg #(
+          .WIDTH(LISTS),
+          .RESET(1)
+      ) u_bypass (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d(write_bypass_next),
+          .q(bypass_copy[PRED+:LISTS])
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(WT_INDEX_WIDTH + IOCB_STAMP_WIDTH + 1)
+      ) u_previous (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(1'b1),
+          .d({link_write_index_reg, link_write_stamp_reg, previous_aged_next}),
+          .q({
+            previous_index_copy[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH],
+            previous_stamp_copy[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH],
+            previous_aged_copy[group]
+          })
+      );
+
+      always @* begin
+        copy_pred_valid[PRED+:LISTS] = write_found_valid | bypass_copy[PRED+:LISTS];
+        copy_pred_index[PRED*WT_INDEX_WIDTH+:LIST_INDEX_WIDTH] = write_found_index;
+        copy_pred_stamp[PRED*IOCB_STAMP_WIDTH+:LIST_STAMP_WIDTH] = write_found_stamp;
+        copy_pred_aged[PRED+:LISTS] = write_found_aged;
+
+        for (list = 0; list < LISTS; list = list + 1) begin
+          if (bypass_copy[PRED+list]) begin
+            copy_pred_index[(PRED+list)*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
+                previous_index_copy[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+            copy_pred_stamp[(PRED+list)*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
+                previous_stamp_copy[group*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
+            copy_pred_aged[PRED+list] = previous_aged_copy[group];
+          end else if (write_found_valid[list] && leave_valid_reg[group] &&
+              write_found_index[list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] ==
+              leave_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]) begin
+            copy_pred_valid[PRED+list] = leave_pred_valid_reg[PRED+list];
+            copy_pred_index[(PRED+list)*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] =
+                leave_pred_index_reg[(PRED+list)*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+            copy_pred_stamp[(PRED+list)*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] =
+                leave_pred_stamp_reg[(PRED+list)*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH];
+            copy_pred_aged[PRED+list] = leave_pred_aged[PRED+list];
+          end
+        end
       end
     end
+  endgenerate
 
+  wire [LISTS-1:0] link_pred_valid;
+  wire [LIST_INDEX_WIDTH-1:0] link_pred_index;
+  reg [LISTS-1:0] link_chainable;
+
+  assign previous_write_index_reg = previous_index_copy[LINK_COPY*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
+  assign link_pred_valid = copy_pred_valid[LINK_COPY*LISTS+:LISTS];
+  assign link_pred_index = copy_pred_index[LINK_COPY*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH];
+
+  always @* begin
     link_chainable[LIST_ID]   = !link_write_ido_reg && !link_write_relaxed_reg;
     link_chainable[LIST_TAG]  = link_write_ido_reg && !link_write_relaxed_reg;
     link_chainable[LIST_LINE] = 1'b0;
@@ -831,27 +887,23 @@ module iocb_order_table #(
       link_write_nosnoop_reg <= s_wline_nosnoop;
       link_write_rbidx_reg <= s_wline_rbidx;
     end
-    previous_write_index_reg <= link_write_index_reg;
-    previous_write_stamp_reg <= link_write_stamp_reg;
-    previous_write_aged_reg <= stamp_older(link_write_stamp_reg,
-                                           frontier_reg[IOCB_STAMP_WIDTH-1:0]);
   end
 
   // ROW SELECTS
   wire [WRITE_TRACKERS-1:0] link_select;
   reg [WRITE_TRACKERS*LISTS-1:0] link_behind;
-  reg [WRITE_TRACKERS-1:0] behind_onehot;
   integer behind_list;
   integer behind_row;
 
   assign link_select = write_decode(link_write_index_reg);
 
   always @* begin
-    for (behind_list = 0; behind_list < LISTS; behind_list = behind_list + 1) begin
-      behind_onehot = write_decode(link_pred_index[behind_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]);
-      for (behind_row = 0; behind_row < WRITE_TRACKERS; behind_row = behind_row + 1) begin
+    for (behind_row = 0; behind_row < WRITE_TRACKERS; behind_row = behind_row + 1) begin
+      for (behind_list = 0; behind_list < LISTS; behind_list = behind_list + 1) begin
         link_behind[behind_row*LISTS+behind_list] = link_write_live &&
-            link_pred_valid[behind_list] && behind_onehot[behind_row];
+            copy_pred_valid[(behind_row/GROUP_ROWS)*LISTS+behind_list] &&
+            copy_pred_index[((behind_row/GROUP_ROWS)*LISTS+behind_list)*WT_INDEX_WIDTH+:
+                            WT_INDEX_WIDTH] == behind_row[WT_INDEX_WIDTH-1:0];
       end
     end
   end
@@ -892,10 +944,10 @@ module iocb_order_table #(
           .link_ido(link_write_ido_reg),
           .link_relaxed(link_write_relaxed_reg),
           .link_stamp(link_write_stamp_reg),
-          .link_pred_valid(link_pred_valid),
-          .link_pred_index(link_pred_index),
-          .link_pred_stamp(link_pred_stamp),
-          .link_pred_aged(link_pred_aged),
+          .link_pred_valid(copy_pred_valid[GROUP*LISTS+:LISTS]),
+          .link_pred_index(copy_pred_index[GROUP*LIST_INDEX_WIDTH+:LIST_INDEX_WIDTH]),
+          .link_pred_stamp(copy_pred_stamp[GROUP*LIST_STAMP_WIDTH+:LIST_STAMP_WIDTH]),
+          .link_pred_aged(copy_pred_aged[GROUP*LISTS+:LISTS]),
           .link_chainable(link_chainable),
           .link_behind(link_behind[entry*LISTS+:LISTS]),
           .unlink_valid(leave_valid_reg[GROUP]),

@@ -447,7 +447,7 @@ module iocb_order_copy_checker #(
 endmodule
 
 // The leave registers hold the state of the row that leaves in this cycle,
-// and every copy holds the same.
+// and every copy of them and of the link bypass holds the same.
 module iocb_order_leave_checker #(
     parameter WRITE_TRACKERS = 4,
     parameter COPIES = 2
@@ -463,6 +463,8 @@ module iocb_order_leave_checker #(
     copy_succ_index_flat,
     copy_succ_chainable_flat,
     copy_tail_flat,
+    bypass_flat,
+    previous_index_flat,
     entry_pred_valid,
     entry_pred_index,
     entry_succ_valid,
@@ -486,6 +488,8 @@ module iocb_order_leave_checker #(
   input wire [COPIES*LIST_INDEX_WIDTH-1:0] copy_succ_index_flat;
   input wire [COPIES*LISTS-1:0] copy_succ_chainable_flat;
   input wire [COPIES*LISTS-1:0] copy_tail_flat;
+  input wire [COPIES*LISTS-1:0] bypass_flat;
+  input wire [COPIES*WT_INDEX_WIDTH-1:0] previous_index_flat;
   input wire [WRITE_TRACKERS*LISTS-1:0] entry_pred_valid;
   input wire [WRITE_TRACKERS*LIST_INDEX_WIDTH-1:0] entry_pred_index;
   input wire [WRITE_TRACKERS*LISTS-1:0] entry_succ_valid;
@@ -506,6 +510,11 @@ module iocb_order_leave_checker #(
 
   generate
     for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      link_copy_agrees :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bypass_flat[copy*LISTS+:LISTS] == bypass_flat[LISTS-1:0] &&
+          previous_index_flat[copy*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] ==
+          previous_index_flat[WT_INDEX_WIDTH-1:0]);
       leave_copy_agrees :
       assert property (@(posedge clk) disable iff (!rst_n)
           copy_valid[copy] == copy_valid[0] &&

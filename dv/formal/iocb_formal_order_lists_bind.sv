@@ -108,6 +108,8 @@ bind iocb_order_table iocb_order_leave_checker #(
     .copy_succ_index_flat(leave_succ_index_reg),
     .copy_succ_chainable_flat(leave_succ_chainable_reg),
     .copy_tail_flat(leave_tail_reg),
+    .bypass_flat(bypass_copy),
+    .previous_index_flat(previous_index_copy),
     .entry_pred_valid(entry_pred_valid),
     .entry_pred_index(entry_pred_index),
     .entry_succ_valid(entry_succ_valid),

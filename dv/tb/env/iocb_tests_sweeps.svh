@@ -1541,6 +1541,7 @@ class iocb_test_sweep_leave_link extends iocb_sweep_test;
     iocb_axi_burst  first_write = line_burst(1, 1, first_line, 1);
     iocb_axi_burst  second_write = line_burst(1, 1, second_line, 1);
     iocb_axi_burst  third_write = line_burst(1, 1, second_line, 1);
+    port_event      grant;
     port_event      first_back;
     port_event      accept;
     port_event_list accepts;
@@ -1557,6 +1558,7 @@ class iocb_test_sweep_leave_link extends iocb_sweep_test;
     send_at(third_write, base + offset);
     wait_quiet_bounded($sformatf("the end of %s", where));
 
+    grant = first(PORT_GRANT, first_line, start);
     first_back = first(PORT_WRITE_BACK, first_line, start);
     second_backs = find(PORT_WRITE_BACK, second_line, start);
     requests = find(PORT_WRITE_REQUEST, second_line, start);
@@ -1567,6 +1569,7 @@ class iocb_test_sweep_leave_link extends iocb_sweep_test;
       env.fail($sformatf("%s: the first write-back or the acceptance of the third write is missing", where));
       return;
     end
+    note_commit_delay(grant, first_back);
     note_lag(third_write, base + offset, accept);
     actual = accept.cycle - first_back.cycle;
     reached[actual]++;
