@@ -146,8 +146,8 @@ T      line operation (1)          Transfer. Ready comes from registers. Every
                                    its hit registers. A write takes
                                    ``wt_free_index`` and pulses ``wt_alloc``.
 L      link (2)                    The hits are qualified by the registered take,
-                                   reduced, bypassed and stepped past the pending
-                                   unlink. A write is linked into its row. A read,
+                                   reduced, bypassed and stepped past the leaving
+                                   write. A write is linked into its row. A read,
                                    or an atomic taken in T, pulses ``rt_alloc``
                                    with ``rt_alloc_may_issue`` and
                                    ``rt_alloc_order_point``.
@@ -178,6 +178,9 @@ Register                        Copies     Holds
 hit registers                              row, unqualified
 ``bypass_*_reg``                one        key compares against the write in L and
                                            between the two offered lines
+write bypass and previous       one per    the write bypass bits and the index,
+write                           16 rows,   stamp and age of the write linked in the
+                                one for L  previous cycle
 ``link_write_*_reg``            one        the write taken in T, with its take bit
 ``read_link_*_reg``             one        the read taken in T, with its take bit
 ``unlink_index_reg``            one per    the write retired in the previous cycle,
@@ -234,6 +237,13 @@ write goes behind. Two bypasses stand in for writes that are not yet rows:
 
 Both bypasses are qualified by the take of a write that pulses ``wt_alloc``.
 A barrier never becomes a row, so it is never a bypass candidate.
+
+The predecessor answer is written into the new row at the end of L, so it
+must reach every row in the cycle it is found. Each group of 16 rows steps the
+reduced table answer on its own, with its own copies of the write bypass, the
+previous write and the leave registers, and the rows of a group see only
+their group's answer. The copy for L feeds the leave registers and the read
+side.
 
 If the answer is the write that leaves in L, the link steps to that write's
 predecessor from the leave registers. The new row is written at the end of L,

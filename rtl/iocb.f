@@ -25,6 +25,7 @@ rtl/iocb_order_table.v
 rtl/iocb_order_table_read_entry.v
 rtl/iocb_order_table_reads.v
 rtl/iocb_order_table_rows.v
+rtl/iocb_order_table_heads.v
 rtl/iocb_order_table_write_entry.v
 rtl/iocb_read_tracker.v
 rtl/iocb_read_tracker_entry.v

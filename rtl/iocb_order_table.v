@@ -247,6 +247,8 @@ module iocb_order_table #(
   wire [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] rkey_stamp_reg;
   wire [WRITE_GROUPS*IOCB_STAMP_WIDTH-1:0] frontier_reg;
   wire [WRITE_GROUPS-1:0] unlink_group_valid_reg;
+  wire [WRITE_GROUPS-1:0] read_link_ido_reg;
+  wire read_link_load;
   wire [WRITE_GROUPS*WT_INDEX_WIDTH-1:0] unlink_group_index_reg;
   reg [IOCB_OPCODE_WIDTH-1:0] wkey_opcode_reg;
   reg [IOCB_RTYPE_WIDTH-1:0] wkey_rtype_reg;
@@ -304,6 +306,16 @@ module iocb_order_table #(
           .load(wt_retire_valid),
           .d(wt_retire_index),
           .q(unlink_group_index_reg[group*WT_INDEX_WIDTH+:WT_INDEX_WIDTH])
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(1)
+      ) u_read_link_ido (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(read_link_load),
+          .d(s_rline_ido),
+          .q(read_link_ido_reg[group])
       );
 
       iocb_copy_reg #(
@@ -420,7 +432,6 @@ module iocb_order_table #(
   // offered write is taken from its key copy.
   wire read_link_valid;
   wire read_link_device;
-  wire read_link_ido;
   wire write_is_barrier;
   wire write_is_device;
   wire write_is_atomic;
@@ -514,6 +525,12 @@ module iocb_order_table #(
   assign pair_same_wait = write_key_id == read_key_id &&
       (!read_key_ido || write_key_tag == read_key_tag);
 
+  // The pair bits carry the take of the write themselves, so that the read
+  // side does not load link_write_live, which reaches every row.
+  wire pair_write_alloc;
+
+  assign pair_write_alloc = write_alloc && !barrier_waiting;
+
   always @* begin
     write_bypass_next[LIST_ID] = link_write_live && link_id_match;
     write_bypass_next[LIST_TAG] = link_write_live && link_id_match &&
@@ -532,8 +549,9 @@ module iocb_order_table #(
           stamp_older(link_write_stamp_reg, read_key_stamp);
       read_bypass_line_reg <= link_write_live && link_write_line_reg == read_key_line &&
           stamp_older(link_write_stamp_reg, read_key_stamp);
-      read_pair_wait_reg <= pair_same_wait && stamp_older(wkey_stamp_reg, read_key_stamp);
-      read_pair_line_reg <= write_key_line == read_key_line &&
+      read_pair_wait_reg <= pair_write_alloc && pair_same_wait &&
+          stamp_older(wkey_stamp_reg, read_key_stamp);
+      read_pair_line_reg <= pair_write_alloc && write_key_line == read_key_line &&
           stamp_older(wkey_stamp_reg, read_key_stamp);
     end
   end
@@ -563,6 +581,8 @@ module iocb_order_table #(
   wire [WRITE_TRACKERS-1:0] entry_read_wait_answer_leaving;
   wire [WRITE_TRACKERS-1:0] entry_read_line_answer;
   wire [WRITE_TRACKERS-1:0] entry_read_line_answer_leaving;
+  wire [WRITE_TRACKERS*LISTS-1:0] entry_head_retiring;
+  wire [WRITE_GROUPS*LISTS-1:0] retired_head;
 
   wire [LISTS-1:0] unlink_pred_valid;
   wire [LIST_INDEX_WIDTH-1:0] unlink_pred_index;
@@ -908,6 +928,18 @@ module iocb_order_table #(
     end
   end
 
+  // RETIRED HEADS
+  generate
+    for (group = 0; group < WRITE_GROUPS; group = group + 1) begin : g_heads
+      iocb_order_table_heads #(
+          .WRITE_TRACKERS(WRITE_TRACKERS)
+      ) u_heads (
+          .entry_head_retiring(entry_head_retiring),
+          .retired_head(retired_head[group*LISTS+:LISTS])
+      );
+    end
+  endgenerate
+
   // WRITE ENTRIES
   genvar entry;
 
@@ -934,7 +966,7 @@ module iocb_order_table #(
           .read_key_ido(rkey_ido_reg[GROUP]),
           .read_key_line(rkey_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]),
           .read_key_stamp(rkey_stamp_reg[GROUP*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]),
-          .read_found_ido(read_link_ido),
+          .read_found_ido(read_link_ido_reg[GROUP]),
           .read_frontier(frontier_reg[GROUP*IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH]),
           .link_valid(link_write_live),
           .link_select(link_select[entry]),
@@ -964,6 +996,7 @@ module iocb_order_table #(
           .retired_self(unlink_onehot_reg[entry]),
           .retired_valid(unlink_group_valid_reg[GROUP]),
           .retired_index(unlink_group_index_reg[GROUP*WT_INDEX_WIDTH+:WT_INDEX_WIDTH]),
+          .retired_head(retired_head[GROUP*LISTS+:LISTS]),
           .live(entry_live[entry]),
           .id(wt_id_flat[entry*ID_WIDTH+:ID_WIDTH]),
           .tag(wt_tag_flat[entry*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
@@ -987,6 +1020,7 @@ module iocb_order_table #(
           .read_wait_answer_leaving(entry_read_wait_answer_leaving[entry]),
           .read_line_answer(entry_read_line_answer[entry]),
           .read_line_answer_leaving(entry_read_line_answer_leaving[entry]),
+          .head_retiring(entry_head_retiring[entry*LISTS+:LISTS]),
           .may_request(wt_may_request[entry]),
           .may_commit(wt_may_commit[entry]),
           .chain_valid(wt_chain_valid[entry]),
@@ -1028,7 +1062,6 @@ module iocb_order_table #(
       .pair_line(read_pair_line_reg),
       .bypass_wait(read_bypass_wait_reg),
       .bypass_line(read_bypass_line_reg),
-      .link_write_live(link_write_live),
       .link_write_atomic(atomic_in_link),
       .link_write_index(link_write_index_reg),
       .link_write_id(link_write_id_reg),
@@ -1057,7 +1090,7 @@ module iocb_order_table #(
       .leave_pred_index(link_leave_pred_index),
       .read_link_valid(read_link_valid),
       .read_link_device(read_link_device),
-      .read_link_ido(read_link_ido),
+      .read_link_load(read_link_load),
       .atomic_alloc(atomic_alloc),
       .read_link_leave(read_link_leave),
       .rt_alloc_valid(rt_alloc_valid),

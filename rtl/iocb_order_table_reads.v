@@ -25,7 +25,6 @@ module iocb_order_table_reads #(
     pair_line,
     bypass_wait,
     bypass_line,
-    link_write_live,
     link_write_atomic,
     link_write_index,
     link_write_id,
@@ -54,7 +53,7 @@ module iocb_order_table_reads #(
     leave_pred_index,
     read_link_valid,
     read_link_device,
-    read_link_ido,
+    read_link_load,
     atomic_alloc,
     read_link_leave,
     rt_alloc_valid,
@@ -106,11 +105,10 @@ module iocb_order_table_reads #(
   input wire [R_INDEX_WIDTH-1:0] s_rline_rbidx;
   input wire rt_free_valid;
   input wire [RT_INDEX_WIDTH-1:0] rt_free_index;
-  input wire pair_wait;  // key compares of the transfer cycle, registered
+  input wire pair_wait;  // the write taken with the read, registered compares
   input wire pair_line;
   input wire bypass_wait;
   input wire bypass_line;
-  input wire link_write_live;  // the write taken with the read
   input wire link_write_atomic;
   input wire [WT_INDEX_WIDTH-1:0] link_write_index;
   input wire [ID_WIDTH-1:0] link_write_id;
@@ -139,7 +137,7 @@ module iocb_order_table_reads #(
   input wire [LIST_INDEX_WIDTH-1:0] leave_pred_index;
   output wire read_link_valid;
   output wire read_link_device;
-  output wire read_link_ido;
+  output wire read_link_load;  // the read link registers take the offered read
   output wire atomic_alloc;
   output wire read_link_leave;
   output wire rt_alloc_valid;
@@ -189,8 +187,8 @@ module iocb_order_table_reads #(
   wire found_line_valid;
   wire [WT_INDEX_WIDTH-1:0] found_line_index;
 
-  assign new_wait = link_write_live && pair_wait;
-  assign new_line = link_write_live && pair_line;
+  assign new_wait = pair_wait;
+  assign new_line = pair_line;
 
   assign found_wait_valid = !read_link_first_reg ? held_wait_valid_reg :
       new_wait || bypass_wait || table_wait_valid;
@@ -328,7 +326,7 @@ module iocb_order_table_reads #(
 
   assign read_link_valid = read_link_valid_reg;
   assign read_link_device = read_link_rtype_reg == IOCB_RTYPE_DEVICE;
-  assign read_link_ido = read_link_ido_reg;
+  assign read_link_load = !read_link_stay;
 
   // GROUP COPIES
   // The allocation reaches the read entries one cycle later from a copy per

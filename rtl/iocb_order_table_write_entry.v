@@ -47,6 +47,7 @@ module iocb_order_table_write_entry #(
     retired_self,
     retired_valid,
     retired_index,
+    retired_head,
     live,
     id,
     tag,
@@ -70,6 +71,7 @@ module iocb_order_table_write_entry #(
     read_wait_answer_leaving,
     read_line_answer,
     read_line_answer_leaving,
+    head_retiring,
     may_request,
     may_commit,
     chain_valid,
@@ -130,6 +132,7 @@ module iocb_order_table_write_entry #(
   input wire retired_self;  // leaves in the next cycle
   input wire retired_valid;
   input wire [WT_INDEX_WIDTH-1:0] retired_index;
+  input wire [LISTS-1:0] retired_head;  // it has no predecessor after this cycle
   output wire live;
   output wire [ID_WIDTH-1:0] id;
   output wire [IOCB_TAG_WIDTH-1:0] tag;
@@ -153,6 +156,7 @@ module iocb_order_table_write_entry #(
   output wire read_wait_answer_leaving;  // and that answer leaves then
   output wire read_line_answer;
   output wire read_line_answer_leaving;
+  output wire [LISTS-1:0] head_retiring;  // this row retired and heads the list
   output wire may_request;
   output wire may_commit;
   output wire chain_valid;
@@ -393,6 +397,8 @@ module iocb_order_table_write_entry #(
     end
   end
 
+  assign head_retiring = {LISTS{retired_self}} & ~pred_valid_after;
+
   wire wait_after_valid;
   wire [WT_INDEX_WIDTH-1:0] wait_after_index;
   wire [WT_INDEX_WIDTH-1:0] line_after_index;
@@ -534,18 +540,34 @@ module iocb_order_table_write_entry #(
   // retire one cycle after it has left. A write that waits on a list and is
   // not relaxed keeps its chain successor there whatever its predecessors,
   // because it only commits once every older write of that list has.
+  //
+  // A predecessor that retired in the previous cycle and heads its list is
+  // taken as gone already, so a retire shows on its successor two cycles
+  // later as it does for a link, although the row leaves one cycle later.
   reg may_request_reg;
   reg may_commit_reg;
   reg chain_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] chain_index_reg;
+  reg [LISTS-1:0] head_gone;
+  reg [LISTS-1:0] waits_next;
   wire id_chain_next;
   wire tag_chain_next;
+  integer head_list;
+
+  always @* begin
+    for (head_list = 0; head_list < LISTS; head_list = head_list + 1) begin
+      head_gone[head_list] = retired_valid && retired_head[head_list] &&
+          pred_valid_next[head_list] &&
+          pred_index_next[head_list*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] == retired_index;
+    end
+    waits_next = pred_valid_next & ~head_gone;
+  end
 
   assign id_chain_next = live_next && succ_valid_next[LIST_ID] && succ_chainable_next[LIST_ID] &&
-      (!pred_valid_next[LIST_ID] || (!ido_next && !relaxed_next));
+      (!waits_next[LIST_ID] || (!ido_next && !relaxed_next));
   assign tag_chain_next = live_next && succ_valid_next[LIST_TAG] &&
       succ_chainable_next[LIST_TAG] &&
-      (!pred_valid_next[LIST_TAG] || (ido_next && !relaxed_next));
+      (!waits_next[LIST_TAG] || (ido_next && !relaxed_next));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -554,10 +576,10 @@ module iocb_order_table_write_entry #(
       chain_valid_reg <= 1'b0;
       chain_index_reg <= {WT_INDEX_WIDTH{1'b0}};
     end else begin
-      may_request_reg <= live_next && !retired_self && !pred_valid_next[LIST_LINE] &&
+      may_request_reg <= live_next && !retired_self && !waits_next[LIST_LINE] &&
           !barrier_blocked;
       may_commit_reg <= live_next && !retired_self && !barrier_blocked &&
-          (relaxed_next || !(ido_next ? pred_valid_next[LIST_TAG] : pred_valid_next[LIST_ID]));
+          (relaxed_next || !(ido_next ? waits_next[LIST_TAG] : waits_next[LIST_ID]));
       chain_valid_reg <= (id_chain_next || tag_chain_next) && !retired_self;
       chain_index_reg <= id_chain_next ? succ_index_next[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
           tag_chain_next ? succ_index_next[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :

@@ -65,6 +65,8 @@ module iocb_order_table_checker #(
     leave_group_valid,
     read_leave_valid,
     leave_onehot,
+    read_link_ido,
+    read_ido_copies,
     rt_alloc_may_issue,
     rt_alloc_order_point,
     stepped_may_issue,
@@ -142,6 +144,8 @@ module iocb_order_table_checker #(
   input logic [WRITE_GROUPS:0] leave_group_valid;
   input logic [READ_GROUPS-1:0] read_leave_valid;
   input logic [WRITE_TRACKERS-1:0] leave_onehot;
+  input logic read_link_ido;
+  input logic [WRITE_GROUPS-1:0] read_ido_copies;
   input logic rt_alloc_may_issue;
   input logic rt_alloc_order_point;
   input logic stepped_may_issue;  // from the reduced and stepped answers
@@ -277,6 +281,11 @@ module iocb_order_table_checker #(
       leave_valid == (leave_onehot != '0) && $onehot0(leave_onehot))
   else $error("%m: a copy of the leaving write differs from the others");
 
+  read_ido_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_link_valid |-> read_ido_copies == {WRITE_GROUPS{read_link_ido}})
+  else $error("%m: a group copy of the read link ordering bit differs");
+
   leave_after_unlink :
   assert property (@(posedge clk) disable iff (!rst_n)
       unlink_valid |=> leave_valid)
@@ -405,6 +414,8 @@ bind iocb_order_table iocb_order_table_checker #(
     .leave_group_valid(leave_valid_reg),
     .read_leave_valid(u_reads.leave_valid_reg),
     .leave_onehot(leave_onehot_reg),
+    .read_link_ido(u_reads.read_link_ido_reg),
+    .read_ido_copies(read_link_ido_reg),
     .rt_alloc_may_issue(rt_alloc_may_issue),
     .rt_alloc_order_point(rt_alloc_order_point),
     .stepped_may_issue(atomic_in_link || !u_reads.stepped_line_valid),

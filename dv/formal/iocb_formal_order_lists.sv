@@ -350,7 +350,8 @@ module iocb_order_entry_checker #(
     may_commit_reg,
     chain_valid_reg,
     chain_index_reg,
-    unlink_self
+    unlink_self,
+    pred_valid_after
 );
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
@@ -371,17 +372,20 @@ module iocb_order_entry_checker #(
   input wire chain_valid_reg;
   input wire [WT_INDEX_WIDTH-1:0] chain_index_reg;
   input wire unlink_self;  // the row leaves in this cycle
+  input wire [LISTS-1:0] pred_valid_after;  // once the write leaving now has left
 
+  wire [LISTS-1:0] preds;
   wire waits;
   wire id_chain;
   wire tag_chain;
   wire [WT_INDEX_WIDTH-1:0] chain_index;
 
-  assign waits = ido_reg ? pred_valid_reg[LIST_TAG] : pred_valid_reg[LIST_ID];
+  assign preds = pred_valid_after;
+  assign waits = ido_reg ? preds[LIST_TAG] : preds[LIST_ID];
   assign id_chain = live_reg && succ_valid_reg[LIST_ID] && succ_chainable_reg[LIST_ID] &&
-      (!pred_valid_reg[LIST_ID] || (!ido_reg && !relaxed_reg));
+      (!preds[LIST_ID] || (!ido_reg && !relaxed_reg));
   assign tag_chain = live_reg && succ_valid_reg[LIST_TAG] && succ_chainable_reg[LIST_TAG] &&
-      (!pred_valid_reg[LIST_TAG] || (ido_reg && !relaxed_reg));
+      (!preds[LIST_TAG] || (ido_reg && !relaxed_reg));
   assign chain_index = id_chain ? succ_index_reg[LIST_ID*WT_INDEX_WIDTH+:WT_INDEX_WIDTH] :
       succ_index_reg[LIST_TAG*WT_INDEX_WIDTH+:WT_INDEX_WIDTH];
 

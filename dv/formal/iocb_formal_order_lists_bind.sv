@@ -71,7 +71,8 @@ bind iocb_order_table_write_entry iocb_order_entry_checker #(
     .may_commit_reg(may_commit_reg),
     .chain_valid_reg(chain_valid_reg),
     .chain_index_reg(chain_index_reg),
-    .unlink_self(unlink_self)
+    .unlink_self(unlink_self),
+    .pred_valid_after(pred_valid_after)
 );
 
 bind iocb_formal_order_table iocb_order_copy_checker #(

@@ -24,8 +24,8 @@ readorder: smtbmc bitwuzla
 readorder_deep: smtbmc bitwuzla
 
 [script]
-commit_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_order_table_reads.v iocb_copy_reg.v iocb_commit_order_checker.sv iocb_formal_order_lists.sv iocb_formal_order_table_bind.sv iocb_formal_order_lists_bind.sv
-read_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_order_table_reads.v iocb_copy_reg.v iocb_read_order_checker.sv iocb_formal_order_table_bind.sv
+commit_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_order_table_heads.v iocb_order_table_reads.v iocb_copy_reg.v iocb_commit_order_checker.sv iocb_formal_order_lists.sv iocb_formal_order_table_bind.sv iocb_formal_order_lists_bind.sv
+read_files: read_slang -I . --top iocb_formal_order_table iocb_formal_order_table.sv iocb_formal_env.sv iocb_order_table.v iocb_order_table_write_entry.v iocb_order_table_read_entry.v iocb_order_table_rows.v iocb_order_table_heads.v iocb_order_table_reads.v iocb_copy_reg.v iocb_read_order_checker.sv iocb_formal_order_table_bind.sv
 prep -top iocb_formal_order_table
 read_files: chformal -assert -remove c:*order_point_when_clear*
 read_files: chformal -assume -remove c:*retire_eligible*
@@ -39,6 +39,7 @@ aig: setundef -anyseq
 ../../rtl/iocb_order_table_write_entry.v
 ../../rtl/iocb_order_table_read_entry.v
 ../../rtl/iocb_order_table_rows.v
+../../rtl/iocb_order_table_heads.v
 ../../rtl/iocb_order_table_reads.v
 ../../rtl/common/iocb_copy_reg.v
 ../assert/iocb_commit_order_checker.sv

@@ -460,13 +460,15 @@ module tb_order_table #(
 
   // EXPECTED ELIGIBILITY
   // The outputs are registers of the linked state, so a write transferred in
-  // cycle t shows from t + 2. A retire in cycle t shows on the write itself
-  // until t + 1 and on the other writes until t + 2. A write that
+  // cycle t shows from t + 2 and a retire in cycle t until t + 1, except that
+  // a successor of the retired write keeps it as its chain target until t + 2.
+  // A write that
   // waits on a list and is not relaxed keeps its chain successor there
   // whatever its predecessors. Writes chain on the other list only without a
   // predecessor there.
   function automatic void expected_chain(write_record write, ref write_record view[$],
-                                         output bit valid, output int index);
+                                         ref write_record succ_view[$], output bit valid,
+                                         output int index);
     write_record id_succ;
     write_record tag_succ;
     bit id_pred;
@@ -482,16 +484,20 @@ module tb_order_table #(
     foreach (view[position]) begin
       write_record other;
       other = view[position];
+      if (other == write) break;
+      if (other.transfer_cycle <= cycle - 2 && other.id == write.id) begin
+        id_pred = 1'b1;
+        if (other.tag == write.tag) tag_pred = 1'b1;
+      end
+    end
+    foreach (succ_view[position]) begin
+      write_record other;
+      other = succ_view[position];
       if (other == write) begin
         after = 1'b1;
-      end else if (other.transfer_cycle <= cycle - 2 && other.id == write.id) begin
-        if (!after) begin
-          id_pred = 1'b1;
-          if (other.tag == write.tag) tag_pred = 1'b1;
-        end else begin
-          if (id_succ == null) id_succ = other;
-          if (tag_succ == null && other.tag == write.tag) tag_succ = other;
-        end
+      end else if (after && other.transfer_cycle <= cycle - 2 && other.id == write.id) begin
+        if (id_succ == null) id_succ = other;
+        if (tag_succ == null && other.tag == write.tag) tag_succ = other;
       end
     end
     id_ok = id_succ != null && !id_succ.ido && !id_succ.relaxed &&
@@ -504,7 +510,9 @@ module tb_order_table #(
 
   task automatic check_eligibility();
     write_record view[$];
-    model.visible(cycle - 2, view);
+    write_record succ_view[$];
+    model.visible(cycle - 1, view);
+    model.visible(cycle - 2, succ_view);
 
     for (int index = 0; index < WRITE_TRACKERS; index++) begin
       write_record write;
@@ -514,8 +522,7 @@ module tb_order_table #(
       int chain_index;
       write = null;
       foreach (view[position]) begin
-        if (view[position].index == index && view[position].transfer_cycle <= cycle - 2 &&
-            (view[position].live || view[position].retire_cycle >= cycle - 1)) begin
+        if (view[position].index == index && view[position].transfer_cycle <= cycle - 2) begin
           write = view[position];
         end
       end
@@ -524,9 +531,9 @@ module tb_order_table #(
       expect_chain = 1'b0;
       chain_index = 0;
       if (write != null) begin
-        expect_request = model.may_request_at(write, cycle - 2) && !blocked_last[index];
-        expect_commit = model.may_commit_at(write, cycle - 2) && !blocked_last[index];
-        expected_chain(write, view, expect_chain, chain_index);
+        expect_request = model.may_request_at(write, cycle - 1) && !blocked_last[index];
+        expect_commit = model.may_commit_at(write, cycle - 1) && !blocked_last[index];
+        expected_chain(write, view, succ_view, expect_chain, chain_index);
       end
       checks += 3;
       if (wt_may_request[index] !== expect_request) begin
