@@ -295,6 +295,124 @@ Tests
        outstanding and the home holds the read (H4). The read must complete
        while the grant of Y is held, because both writes were accepted after
        it. Both builds fail (see the known issues).
+   * - chain retire and a new access of its line
+     - top_chain_retire_small, _mid, _full
+     - writes of ID 1 are let go together, either three writes of line X,
+       each asking for ownership only after the one before commits, or four
+       writes of four lines ending with X, which retire one per cycle. A
+       write of X or a read of X, both of ID 1, is accepted from zero to
+       eight cycles after each retire of the chain. The ownership requests
+       and write-backs of X must alternate, the new write must commit after
+       the whole chain, and the read must be sent no earlier than the last
+       chain write-back of X and return its bytes or later data. A second
+       read of ID 1 to another line follows the read, so that R order is
+       checked by the data. In the four-line chain a CPU that sees the
+       write-back of X must see the three older lines. Every retire and gap
+       must be reached.
+   * - retire meeting two new accesses of its line
+     - top_chain_three_way_small, _mid
+     - write W of ID 1 to line X commits from four cycles after to eight
+       cycles before the cycle in which a partial write of X from ID 2 and a
+       read of X from ID 3 are both accepted, alone or with a successor of
+       its stream on another line let go with it. The write of ID 2 must ask
+       for ownership no earlier than W's write-back and be merged over W's
+       bytes, the successor must commit after W, and the read must be sent
+       no earlier than W's write-back and return W's bytes or later data,
+       because W's line was allocated first.
+   * - barrier and device write beside a retiring chain
+     - top_chain_barrier_small, _mid
+     - four writes of ID 1 to four lines retire one per cycle. A barrier of
+       ID 1, or a device write of ID 1, is accepted from three cycles before
+       the first retire to eight after it, followed by a write of ID 1 and a
+       write of ID 2. The barrier's B and the ownership requests of both
+       later writes must come no earlier than the last chain write-back. The
+       device write must be sent no earlier than the last chain write-back,
+       and the later write of ID 1 must commit after its COMPLETION.
+   * - reset after a retire
+     - top_chain_reset_small, _mid
+     - a four-line chain, which retires one per cycle, and a three-write
+       chain of one line are reset one to three cycles after each retire
+       (one cycle only for the first three retires of the four-line chain,
+       which are followed by the next retire), counted to the first cycle
+       with ``rst_n`` low. The home must hold exactly the chain writes that
+       were written back, and from the second cycle of reset the AXI
+       readies and valids, ``s_apb_pready``, the link request, every fabric
+       valid, every credit output and ``irq`` must be low. A write and a read
+       of ID 1 to the line retired last and an APB read of ID must be taken
+       in the first cycle after reset, the read must be sent no earlier than
+       the write-back of that write, and a write of ID 1 to another line and
+       a clean chain must follow.
+   * - younger writes of a read's ID
+     - top_younger_same_id_small, _mid
+     - a read of ID 3 to line X, then writes of ID 3 to Y (grant held 300
+       cycles) and X, zero to two cycles later, with both lines full, Y
+       partial, X partial, three writes of X, X no-snoop or X relaxed, and
+       with the read a CLEAN or an INVALIDATE. The home grants in 2 cycles
+       and answers reads in exactly 60. The read must end within 96 cycles of
+       its AR at the small build and 92 at the mid build (idle request bound
+       of 4, the 60-cycle read, one line of R beats and a margin of 24). Its
+       R data must equal the last READ_DATA of its line and the line as it
+       was before the writes, and each B of ID 3 must follow the release of
+       Y, or the B before it, within 40 cycles. Both builds fail (see the
+       known issues).
+   * - younger writes of another stream
+     - top_younger_other_stream_small, _mid
+     - as above with the writes from ID 5, or from ID 3 with ID-based
+       ordering and tag 2 (the read with tag 1, with or without ID-based
+       ordering), full or partial. With ID 3 the checks are those of the
+       same-ID test. A write of ID 5 may take ownership while the read is
+       outstanding, so the read may wait for the write-back of X (H4). Its
+       bound then runs from that write-back plus one line of beats and the
+       margin, and the scoreboard checks its data. Both builds fail the cases
+       with ID 3 (see the known issues).
+   * - replay while a younger write waits
+     - top_younger_replay_small, _mid
+     - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
+       ID 3 to Y (held) and X. Zero or ten cycles after the read's first data
+       or X's grant, a CPU writes X. Z is let go four cycles after the CPU
+       write. The read must send READ_WATCHED and one READ_ONCE after Z's
+       write-back, end within the read bound of that write-back and return
+       the last READ_DATA, which must hold the CPU's line. The snoop must be
+       answered SNOOP_INVALID, because the write of X holds no grant. Both
+       builds fail (see the known issues).
+   * - snoop at the data of a read before a younger write
+     - top_younger_data_edge_small, _mid
+     - as the replay case with an SNP_INVALIDATE from the home in place of
+       the CPU write, aimed from three cycles before to three after the
+       read's first READ_DATA, each offset tried up to three times. The read
+       was sent before the snoop, so it must replay once in every case, with
+       the same checks as the replay case and the line unchanged. An offset
+       that is never reached fails the test. Both builds fail (see the known
+       issues).
+   * - reads of one line, then a write
+     - top_younger_many_reads_small, _mid
+     - reads of line X from IDs 3, 4, 3 and 5, then, once all four requests
+       have left, a write of X from ID 3 (full) or ID 7 (partial). In half
+       the cases 30 more reads of X from ID 6 follow, one every 16 cycles.
+       Each older read must end within the read bound plus one line of beats
+       per read ahead of it, or for a read of another ID within that margin
+       of the write-back of X. The reads of the write's ID must return the
+       line from before the write. The write's B must come within 42 cycles
+       of the last READ_DATA of the older reads. Both builds fail the cases
+       with a write of ID 3 (see the known issues).
+   * - other writes beside reads of one line
+     - top_younger_write_rate_small, _mid
+     - four reads of a line wait at the home, and a write of ID 7 waits
+       behind them on the same line or for its own grant on another line.
+       A single write and a stream of 32 full-line writes of ID 6 to other
+       lines are measured in both setups. Beside reads of the line, the
+       single write may take at most 2 cycles more from AW to B, the stream
+       must keep 95% of its W rate, and its B latency from the first AW may
+       grow by at most 2 cycles on average and 4 at worst.
+   * - reset while a younger write waits
+     - top_younger_reset_small, _mid
+     - a read of ID 3 to X is held at the home, and writes of ID 3 to Y
+       (grant held) and X follow. The bridge is reset 2, 10 or 40 cycles
+       after the AW of X. A write and a read of X from ID 3, or one of them,
+       come in the first cycle after reset and must be accepted there. The
+       write's B must come within 46 cycles of link up. The read must end
+       within the read bound of link up, or 42 cycles later when it follows
+       the write.
 
 Far atomics
 -----------
@@ -567,8 +685,45 @@ no-snoop write rate     top_no_snoop_rate_full (16 bursts of 64 no-snoop
                         lines on one ID, R11)
 unaligned write rate    top_unaligned_rate_full (256 bursts of 256 bytes
                         starting 32 bytes into a line, R12)
+mixed rate, one ID      top_mixed_one_id_4_full, _64_full, _4_mid,
+                        _64_mid (AR and AW bursts of 4 or 64 lines
+                        alternating on ID 0, 1024 lines each way to
+                        separate lines, W and R each at 90%, known
+                        failures)
+mixed rate, two IDs     top_mixed_two_ids_4_full, _64_full, _4_mid,
+                        _64_mid (as above with the reads on ID 1)
+mixed rate, relaxed     top_mixed_relaxed_4_full, _64_full, _4_mid,
+                        _64_mid (as the one-ID case with relaxed writes,
+                        known failures)
 snoop answer            every top-level test with snoops
 ======================  ==================================================
+
+The mixed tests set the home latencies of the single-direction tests of
+their build (90-cycle ownership and 180-cycle memory at the full build, 45 and
+90 at the mid build). With reads and writes on one ID, R stays near 75% at
+both builds, because a read is not allocated while an earlier write burst of
+its ID still has lines to allocate. Every AR therefore waits for the write
+ahead of it, and its memory latency is no longer hidden. Relaxed writes do
+not help, and at the full build some of them commit only after the whole
+stream, which holds the ordering point of later reads. Each figure below is
+the ``MEASURED`` line of ``make test-<test>``.
+
+=========================  ==========  ==========
+Test                       W (%)       R (%)
+=========================  ==========  ==========
+top_mixed_one_id_4_full    98.0        74.0
+top_mixed_one_id_64_full   98.0        75.1
+top_mixed_two_ids_4_full   97.9        100.0
+top_mixed_two_ids_64_full  98.4        100.0
+top_mixed_relaxed_4_full   90.1        60.9
+top_mixed_relaxed_64_full  97.6        54.8
+top_mixed_one_id_4_mid     100.0       75.0
+top_mixed_one_id_64_mid    100.0       76.2
+top_mixed_two_ids_4_mid    100.0       100.0
+top_mixed_two_ids_64_mid   100.0       100.0
+top_mixed_relaxed_4_mid    100.0       75.0
+top_mixed_relaxed_64_mid   100.0       76.2
+=========================  ==========  ==========
 
 Ordering and coherence
 ----------------------

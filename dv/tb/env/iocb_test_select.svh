@@ -15,6 +15,12 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "write_bandwidth": begin iocb_test_write_bandwidth test = new(env); return test; end
     "read_bandwidth": begin iocb_test_read_bandwidth test = new(env); return test; end
     "read_latency": begin iocb_test_read_latency test = new(env); return test; end
+    "mixed_one_id_4": begin iocb_test_mixed_rate test = new(env, MIXED_ONE_ID, 4); return test; end
+    "mixed_one_id_64": begin iocb_test_mixed_rate test = new(env, MIXED_ONE_ID, 64); return test; end
+    "mixed_two_ids_4": begin iocb_test_mixed_rate test = new(env, MIXED_TWO_IDS, 4); return test; end
+    "mixed_two_ids_64": begin iocb_test_mixed_rate test = new(env, MIXED_TWO_IDS, 64); return test; end
+    "mixed_relaxed_4": begin iocb_test_mixed_rate test = new(env, MIXED_RELAXED, 4); return test; end
+    "mixed_relaxed_64": begin iocb_test_mixed_rate test = new(env, MIXED_RELAXED, 64); return test; end
     "home_snoop": begin iocb_test_home_snoop test = new(env); return test; end
     "home_observe": begin iocb_test_home_observe test = new(env); return test; end
     "home_multi": begin iocb_test_home_multi test = new(env); return test; end
@@ -102,6 +108,17 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "barrier_read_line": begin iocb_test_barrier_read_line test = new(env); return test; end
     "write_read_other_id": begin iocb_test_write_read_other_id test = new(env); return test; end
     "read_younger_grant": begin iocb_test_read_younger_grant test = new(env); return test; end
+    "chain_retire": begin iocb_test_chain_retire test = new(env); return test; end
+    "chain_three_way": begin iocb_test_chain_three_way test = new(env); return test; end
+    "chain_barrier": begin iocb_test_chain_barrier test = new(env); return test; end
+    "chain_reset": begin iocb_test_chain_reset test = new(env); return test; end
+    "younger_same_id": begin iocb_test_younger_same_id test = new(env); return test; end
+    "younger_other_stream": begin iocb_test_younger_other_stream test = new(env); return test; end
+    "younger_replay": begin iocb_test_younger_replay test = new(env); return test; end
+    "younger_data_edge": begin iocb_test_younger_data_edge test = new(env); return test; end
+    "younger_many_reads": begin iocb_test_younger_many_reads test = new(env); return test; end
+    "younger_write_rate": begin iocb_test_younger_write_rate test = new(env); return test; end
+    "younger_reset": begin iocb_test_younger_reset test = new(env); return test; end
     default: return null;
   endcase
 endfunction
