@@ -188,9 +188,11 @@ write                           16 rows,   stamp and age of the write linked in 
 ``leave_*_reg``                 one per    the write retired two cycles before, with
                                 16 rows,   its predecessor and successor fields per
                                 one for L  list, also as ``leave_onehot_reg``
-``read_answer_*_reg``           one        whether the read's wait and line answers
+``answer_*_reg``                one        whether the read's wait and line answers
                                            exist in L and name the write leaving
                                            in L
+``read_link_ido_reg``           one per    the ID-based ordering bit of the read
+                                16 rows    in L
 ``read_alloc_*_reg``            one per    the read allocated in the previous cycle
                                 16 rows    (index, pointers, ID, tag, bits)
 ``free_index_reg``              one per    read free-list head of the previous cycle
@@ -199,6 +201,9 @@ eligibility registers           per row    ``wt_may_request``, ``wt_may_commit``
                                            chain, ``rt_may_issue``,
                                            ``rt_order_point``
 ==============================  =========  ==========================================
+
+Every register with one copy per 16 rows is an ``iocb_copy_reg`` instance of
+its own, because synthesis merges flops with equal inputs within one module.
 
 The key copies follow the splitter's line register at every edge, so they
 always hold the fields of the offered line, whether it is taken or not. A row
@@ -257,9 +262,11 @@ until it is allocated.
 The read tracker loads its request register from them in the same cycle, so
 both are taken from registers. In T every row works out whether it will answer
 the read in L and whether that answer is the write leaving in L, from its
-next state, and the table registers the OR over the rows. In L the two
-outputs need only these bits, the bypass bits and the leave register's
-predecessor valid bits. The read tracker keeps per-group copies of the
+next state, and the table registers the OR over the rows. In the read's first
+L cycle the two outputs need only these bits, the pair and bypass bits and
+the leave register's predecessor valid bits. A read kept in L takes them from
+its held pointers, which are registers as well. The rows take the ordering
+bit of the read in L from per-group copies. The read tracker keeps per-group copies of the
 allocation, from which its entry and the table's read entry are written in A.
 The read entry steps its pointers past the write that leaves in A.
 
@@ -287,16 +294,23 @@ with the row's next state rather than its current one:
   when two neighbours of one list retire in consecutive cycles, which the
   commit chain does at one write per cycle,
 * a new write that the link stage puts behind the retiring row in the same
-  cycle becomes its successor, and the row is no longer a tail.
+  cycle becomes its successor, and the row is no longer a tail. This wins
+  over a successor that leaves in the same cycle, as it does in the rows.
 
 The age bits in the leave registers are one cycle old. Each copy ORs in the
 stamp compare against its own group's frontier copy, so the rows see the same
 age bits as if the write had left one cycle earlier.
 
-The eligibility registers are loaded from the next state of each row, so a
-retire in cycle ``c`` shows in ``wt_may_request``, ``wt_may_commit``,
-``rt_may_issue`` and ``rt_order_point`` in cycle ``c + 3``, two cycles later
-than a link. The commit chain does not wait for that. A write chains only to
+The eligibility registers are loaded from the next state of each row. A row
+takes a predecessor that retired in the previous cycle and heads its list as
+gone already, from per-group copies of the retiring row's head bits, so a
+retire in cycle ``c`` shows in ``wt_may_request`` and ``wt_may_commit`` of
+the rows behind it in cycle ``c + 2``, one cycle later than a link. The
+retired row clears its own outputs in ``c + 2`` as well, because the write
+tracker may offer it again in its leave cycle. The chain successor of a row
+changes only in the leave cycle, in ``c + 3``, and the read entries show the
+retire in ``rt_may_issue`` and ``rt_order_point`` in ``c + 3``. The commit
+chain does not wait for that. A write chains only to
 its successor on a list that the successor waits on, and only if the
 successor is not relaxed. When that list is also the write's own wait list
 and the write is not relaxed, the chain bit does not look at the write's
@@ -1259,6 +1273,14 @@ the R list (``iocb_resp_rob_rlist``).
      - -3,972.5
      - 47 min
      - e9d993b
+   * - ``order_table``, leave registers and per-group link answers
+     - 388,715
+     - 35,086
+     - 0
+     - ``link_write_valid_reg`` to ``g_write_entry[112].u_entry/chain_index_reg[6]``
+     - +276.2
+     - 13 min
+     - 4dce4e6
    * - ``read_tracker``, registered allocation pipeline
      - 213,455
      - 28,793
@@ -1299,6 +1321,16 @@ from the fabric port's error pulse into the increment of an error count. The
 maintenance unit was run before the restructured allocation pipeline reached
 it, and its worst path runs from a barrier allocation into a barrier's flag
 that its set of incomplete writes is empty.
+
+The ordering table meets the clock alone since the unlink takes two steps
+(see Allocation). With the leave registers alone it was at -3,333.5 ps,
+because the link answer reached every row from one gate. With per-group link
+answers it was at -42.1 ps, because the read link stage's ordering bit did
+the same, and then at -26.0 ps on ``rt_alloc_order_point`` through the link
+stage's take. Its worst path now runs from the link stage's take through the
+new row's select into its chain register, and every port path has at least
++689.0 ps. The netlist keeps all 148 ``iocb_copy_reg`` instances of the unit,
+3,788 flops in all.
 
 The write tracker falls short of the aim alone. Its worst path takes
 ``wt_may_commit`` at the 600 ps port budget through the qualification of

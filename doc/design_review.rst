@@ -272,6 +272,57 @@ corrected to say so.
      - order_table_directed_small and order_table_directed_mid (read behind
        link case), top_write_read_other_id_small and _mid
 
+Leave stage review
+------------------
+
+The two-step unlink (architecture, section Allocation, Retire and unlink) was
+reviewed from its description before the RTL was read. The RTL already
+behaved as fixed in cases L1 and L3, and the text was corrected to say so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 32 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A read waits in L for a read tracker while the write it found leaves.
+       If the allocation cycle used the answer bits of the read's first L
+       cycle with a later leave register, ``rt_alloc_order_point`` could be
+       set while an older write of its list is still live.
+     - high
+     - The answer bits are used only in the read's first L cycle. A read
+       kept in L takes both outputs from its held pointers, which step past
+       every leaving write. A bound assertion compares both outputs with the
+       reduced and stepped answers at every allocation.
+     - order_table_random_small and order_table_random_mid (alloc bits
+       assertion, reads held in L), formal_readorder
+   * - L2
+     - W1 commits and a held write takes the next commit slot, so W2 is no
+       longer the chain successor. With the leave stage, W2's
+       ``wt_may_commit`` would show only three cycles after W1's retire, and
+       a snoop decided two cycles after the retire could release W2.
+     - medium
+     - A predecessor that retired in the previous cycle and heads its list
+       counts as gone in the eligibility of the rows behind it, from per
+       group copies of its head bits. A retire shows on its successors two
+       cycles later, as before the leave stage.
+     - order_table unit tests (eligibility checked every cycle against the
+       model), top_chain_retire_small and _mid
+   * - L3
+     - S (relaxed) retires, then its predecessor R one cycle later, and new
+       write N is linked behind R in the cycle S leaves. If the leave
+       registers of R took S's successor (none) instead of N, N would be cut
+       out of its list and never commit.
+     - low
+     - A write linked behind the retiring row wins over a leaving successor
+       in the leave registers, as it does in the rows.
+     - formal_order (leave registers against the row, list shape),
+       top_sweep_leave_link_small, _mid and _full
+
 Protocol model findings
 -----------------------
 
