@@ -192,6 +192,13 @@ Tests
        a broken form and an unmapped atomic. The test checks B and R itself
        and runs without the scoreboard, so only the reference model's checks
        on the fabric messages cover it.
+   * - chained retire meeting a new line
+     - top_sweep_leave_link_small, _mid, _full
+     - writes A and B of ID 1 (lines 1 and 2) are granted, A late, so B
+       commits through the chain in the cycle after A and leaves the lists
+       while A's leave registers are in use. Write C of ID 1 to line 2 is
+       accepted from six cycles before to six after A's commit. C must
+       commit after B, and ask for line 2 only after B's commit.
    * - retire meeting a new line
      - top_sweep_retire_small, _mid, _full
      - write A of ID 1 is granted so that it commits from eight cycles
