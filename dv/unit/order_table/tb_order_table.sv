@@ -460,12 +460,15 @@ module tb_order_table #(
 
   // EXPECTED ELIGIBILITY
   // The outputs are registers of the linked state, so a write transferred in
-  // cycle t shows from t + 2 and a retire in cycle t until t + 1. A write that
+  // cycle t shows from t + 2 and a retire in cycle t until t + 1, except that
+  // a successor of the retired write keeps it as its chain target until t + 2.
+  // A write that
   // waits on a list and is not relaxed keeps its chain successor there
   // whatever its predecessors. Writes chain on the other list only without a
   // predecessor there.
   function automatic void expected_chain(write_record write, ref write_record view[$],
-                                         output bit valid, output int index);
+                                         ref write_record succ_view[$], output bit valid,
+                                         output int index);
     write_record id_succ;
     write_record tag_succ;
     bit id_pred;
@@ -481,16 +484,20 @@ module tb_order_table #(
     foreach (view[position]) begin
       write_record other;
       other = view[position];
+      if (other == write) break;
+      if (other.transfer_cycle <= cycle - 2 && other.id == write.id) begin
+        id_pred = 1'b1;
+        if (other.tag == write.tag) tag_pred = 1'b1;
+      end
+    end
+    foreach (succ_view[position]) begin
+      write_record other;
+      other = succ_view[position];
       if (other == write) begin
         after = 1'b1;
-      end else if (other.transfer_cycle <= cycle - 2 && other.id == write.id) begin
-        if (!after) begin
-          id_pred = 1'b1;
-          if (other.tag == write.tag) tag_pred = 1'b1;
-        end else begin
-          if (id_succ == null) id_succ = other;
-          if (tag_succ == null && other.tag == write.tag) tag_succ = other;
-        end
+      end else if (after && other.transfer_cycle <= cycle - 2 && other.id == write.id) begin
+        if (id_succ == null) id_succ = other;
+        if (tag_succ == null && other.tag == write.tag) tag_succ = other;
       end
     end
     id_ok = id_succ != null && !id_succ.ido && !id_succ.relaxed &&
@@ -503,7 +510,9 @@ module tb_order_table #(
 
   task automatic check_eligibility();
     write_record view[$];
+    write_record succ_view[$];
     model.visible(cycle - 1, view);
+    model.visible(cycle - 2, succ_view);
 
     for (int index = 0; index < WRITE_TRACKERS; index++) begin
       write_record write;
@@ -524,7 +533,7 @@ module tb_order_table #(
       if (write != null) begin
         expect_request = model.may_request_at(write, cycle - 1) && !blocked_last[index];
         expect_commit = model.may_commit_at(write, cycle - 1) && !blocked_last[index];
-        expected_chain(write, view, expect_chain, chain_index);
+        expected_chain(write, view, succ_view, expect_chain, chain_index);
       end
       checks += 3;
       if (wt_may_request[index] !== expect_request) begin
@@ -551,13 +560,13 @@ module tb_order_table #(
       read = tracker_read[index];
       if (read != null && read.alloc_cycle < cycle - 1) begin
         checks += 2;
-        if (rt_may_issue[index] !== model.may_issue_at(read, cycle - 1)) begin
+        if (rt_may_issue[index] !== model.may_issue_at(read, cycle - 2)) begin
           fail($sformatf("read tracker %0d may_issue %b, expected %b", index, rt_may_issue[index],
-                         model.may_issue_at(read, cycle - 1)));
+                         model.may_issue_at(read, cycle - 2)));
         end
-        if (rt_order_point[index] !== model.order_point_at(read, cycle - 1)) begin
+        if (rt_order_point[index] !== model.order_point_at(read, cycle - 2)) begin
           fail($sformatf("read tracker %0d order_point %b, expected %b", index,
-                         rt_order_point[index], model.order_point_at(read, cycle - 1)));
+                         rt_order_point[index], model.order_point_at(read, cycle - 2)));
         end
       end
     end
@@ -791,12 +800,12 @@ module tb_order_table #(
                 "read allocation fields differ from the line");
     expect_true(rt_alloc_id === read.id[ID_WIDTH-1:0] && rt_alloc_tag === read.tag[IOCB_TAG_WIDTH-1:0],
                 "read allocation ID or tag differs from the line");
-    expect_true(rt_alloc_may_issue === model.may_issue_at(read, cycle),
+    expect_true(rt_alloc_may_issue === model.may_issue_at(read, cycle - 1),
                 $sformatf("read tracker %0d may_issue %b with its allocation, expected %b",
-                          index, rt_alloc_may_issue, model.may_issue_at(read, cycle)));
-    expect_true(rt_alloc_order_point === model.order_point_at(read, cycle),
+                          index, rt_alloc_may_issue, model.may_issue_at(read, cycle - 1)));
+    expect_true(rt_alloc_order_point === model.order_point_at(read, cycle - 1),
                 $sformatf("read tracker %0d order_point %b with its allocation, expected %b",
-                          index, rt_alloc_order_point, model.order_point_at(read, cycle)));
+                          index, rt_alloc_order_point, model.order_point_at(read, cycle - 1)));
     read.index = index;
     read.alloc_cycle = cycle;
     tracker_read[index] = read;
