@@ -90,13 +90,3 @@ export PLACE_DENSITY_LB_ADDON = $(if $(padded),0.2,)
 UNIT_UTILIZATION ?= 40
 export CORE_UTILIZATION = $(UNIT_UTILIZATION)
 export PLACE_DENSITY = 0.55
-
-# CLOCK TREE
-# The minimum input delay of a unit follows the insertion delay of its own
-# clock tree, as the SDC explains. Each figure is the earliest WC network
-# latency at a flop or macro clock pin of the unit after its clock tree step
-# (report_clock_latency on 4_cts.odb with placement parasitics), in ps,
-# rounded down to 10 ps. A unit without a figure gets 100 ps, which gives the
-# 150 ps minimum input delay of the earlier runs.
-UNIT_CLOCK_TREE_LATENCIES = maint_atomic:140 apb_regs:140 snoop_engine:110
-export UNIT_CLOCK_TREE_LATENCY = $(or $(patsubst $(UNIT):%,%,$(filter $(UNIT):%,$(UNIT_CLOCK_TREE_LATENCIES))),100)

@@ -14,26 +14,29 @@ if {[llength $clk_port] > 0} {
 }
 
 # INTERFACE BUDGETS
-# The minimum input delay is the earliest time at which a flop of another
-# unit can change the input, and reset is launched by a flop like the data.
-# That flop sits behind its own clock tree. The units are to be assembled
-# under one balanced tree, so the launching tree is taken to be as deep as
-# the capturing unit's own: the delay is the earliest WC insertion delay of
-# the unit's tree (UNIT_CLOCK_TREE_LATENCY, set per unit in syn/config.mk)
-# plus 50 ps of clock-to-output time. A clock latency on the real clock would
-# not do this, because it delays the capturing flops by the same amount.
-set tree_latency 100
-if {[info exists ::env(UNIT_CLOCK_TREE_LATENCY)]} {
-  set tree_latency $::env(UNIT_CLOCK_TREE_LATENCY)
+# A unit input is launched by a flop of another unit behind its own clock
+# tree. The units are to be assembled under one balanced tree, so every input
+# delay is taken from the clock arrival at one flop of this unit, the first by
+# name, which follows the unit's own tree at WC and at BC alike. The other
+# flops differ from it by the skew of the tree, which hold repair covers.
+# Before the clock tree is built the arrival is the ideal edge.
+# Outputs stay on the ideal edge, which is the stricter setup budget.
+set launch_flops {}
+foreach cell [all_registers -edge_triggered -cells] {
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    lappend launch_flops [get_full_name $cell]
+  }
 }
-set min_input_delay [expr {$tree_latency + 50}]
+set launch_reference {}
+if {[llength $launch_flops] > 0 && [llength $clk_port] > 0} {
+  set launch_reference [list -reference_pin [get_pins [lindex [lsort $launch_flops] 0]/CLK]]
+}
 
-# The figure is a WC one and holds at BC too, where the trees are about half
-# as deep. The BC hold check of the inputs is therefore looser than under one
-# tree by about half the insertion delay, and the assembled block must be
-# checked again at BC.
-set_input_delay -clock $clk_name -max 600 [all_inputs -no_clocks]
-set_input_delay -clock $clk_name -min $min_input_delay [all_inputs -no_clocks]
+# The minimum input delay is the clock-to-output time of the launching flop
+# and its output buffer, 50 ps, a little under that of the library's flops
+# at BC. Reset is launched by a flop like the data and gets the same delays.
+set_input_delay -clock $clk_name {*}$launch_reference -max 600 [all_inputs -no_clocks]
+set_input_delay -clock $clk_name {*}$launch_reference -min 50 -add_delay [all_inputs -no_clocks]
 set_output_delay -clock $clk_name -max 600 [all_outputs]
 set_output_delay -clock $clk_name -min 50 [all_outputs]
 
