@@ -14,31 +14,32 @@ if {[llength $clk_port] > 0} {
 }
 
 # INTERFACE BUDGETS
-# A unit input is launched by a flop of another unit behind its own clock
-# tree. The units are to be assembled under one balanced tree, so every input
-# delay is taken from the clock arrival at one flop of this unit, the first by
-# name, which follows the unit's own tree at WC and at BC alike. The other
-# flops differ from it by the skew of the tree, which hold repair covers.
-# Before the clock tree is built the arrival is the ideal edge.
-# Outputs stay on the ideal edge, which is the stricter setup budget.
-set launch_flops {}
+# Every port delay is taken from the clock arrival at one flop of this unit,
+# the first by name, not from the ideal edge. A unit input is launched, and a
+# unit output captured, by a flop of another unit behind a clock tree, and the
+# units are to be assembled under one balanced tree, so that flop is clocked
+# about when this unit's own flops are. The reference follows the unit's tree
+# at WC and at BC alike, and the other flops differ from it by the skew of
+# the tree, which hold repair covers. Before the clock tree is built the
+# arrival is the ideal edge.
+set reference_flops {}
 foreach cell [all_registers -edge_triggered -cells] {
   if {[string match DFF* [get_property $cell ref_name]]} {
-    lappend launch_flops [get_full_name $cell]
+    lappend reference_flops [get_full_name $cell]
   }
 }
-set launch_reference {}
-if {[llength $launch_flops] > 0 && [llength $clk_port] > 0} {
-  set launch_reference [list -reference_pin [get_pins [lindex [lsort $launch_flops] 0]/CLK]]
+set port_reference {}
+if {[llength $reference_flops] > 0 && [llength $clk_port] > 0} {
+  set port_reference [list -reference_pin [get_pins [lindex [lsort $reference_flops] 0]/CLK]]
 }
 
 # The minimum input delay is the clock-to-output time of the launching flop
 # and its output buffer, 50 ps, a little under that of the library's flops
 # at BC. Reset is launched by a flop like the data and gets the same delays.
-set_input_delay -clock $clk_name {*}$launch_reference -max 600 [all_inputs -no_clocks]
-set_input_delay -clock $clk_name {*}$launch_reference -min 50 -add_delay [all_inputs -no_clocks]
-set_output_delay -clock $clk_name -max 600 [all_outputs]
-set_output_delay -clock $clk_name -min 50 [all_outputs]
+set_input_delay -clock $clk_name {*}$port_reference -max 600 [all_inputs -no_clocks]
+set_input_delay -clock $clk_name {*}$port_reference -min 50 -add_delay [all_inputs -no_clocks]
+set_output_delay -clock $clk_name {*}$port_reference -max 600 [all_outputs]
+set_output_delay -clock $clk_name {*}$port_reference -min 50 -add_delay [all_outputs]
 
 # RESET
 # The reset net is unbuffered in the synthesized netlist, so its fanout of
