@@ -14,30 +14,39 @@ if {[llength $clk_port] > 0} {
 }
 
 # INTERFACE BUDGETS
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports -quiet rst_n]]
+# Every port delay is taken from the clock arrival at one flop of this unit,
+# the first by name, not from the ideal edge. A unit input is launched, and a
+# unit output captured, by a flop of another unit behind a clock tree, and the
+# units are to be assembled under one balanced tree, so that flop is clocked
+# about when this unit's own flops are. The reference follows the unit's tree
+# at WC and at BC alike, and the other flops differ from it by the skew of
+# the tree, which hold repair covers. Before the clock tree is built the
+# arrival is the ideal edge.
+set reference_flops {}
+foreach cell [all_registers -edge_triggered -cells] {
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    lappend reference_flops [get_full_name $cell]
+  }
+}
+set port_reference {}
+if {[llength $reference_flops] > 0 && [llength $clk_port] > 0} {
+  set port_reference [list -reference_pin [get_pins [lindex [lsort $reference_flops] 0]/CLK]]
+}
 
-# The minimum input delay covers the clock tree of the launching unit as well
-# as its clock-to-output time. Every unit input comes from a flop of another
-# unit behind a tree of about the same insertion delay, while the delay is
-# taken from the ideal edge here and the capturing flops see their own tree.
-# With 50 ps, hold repair at the clock tree step ran out of buffers on the
-# front end and the fabric port.
-set_input_delay -clock $clk_name -max 600 $data_inputs
-set_input_delay -clock $clk_name -min 150 $data_inputs
-set_output_delay -clock $clk_name -max 600 [all_outputs]
-set_output_delay -clock $clk_name -min 50 [all_outputs]
+# The minimum input delay is the clock-to-output time of the launching flop
+# and its output buffer, 50 ps, a little under that of the library's flops
+# at BC. Reset is launched by a flop like the data and gets the same delays.
+set_input_delay -clock $clk_name {*}$port_reference -max 600 [all_inputs -no_clocks]
+set_input_delay -clock $clk_name {*}$port_reference -min 50 -add_delay [all_inputs -no_clocks]
+set_output_delay -clock $clk_name {*}$port_reference -max 600 [all_outputs]
+set_output_delay -clock $clk_name {*}$port_reference -min 50 -add_delay [all_outputs]
 
 # RESET
+# The reset net is unbuffered in the synthesized netlist, so its fanout of
+# every control flop would dominate the synthesis report. The synthesis
+# report sets RESET_UNTIMED and leaves it out. Layout buffers the net and
+# times it like the other inputs.
 set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
-  set_input_delay -clock $clk_name -max 600 $reset_port
-  set_input_delay -clock $clk_name -min 50 $reset_port
-
-  # The reset net is unbuffered in the synthesized netlist, so its fanout of
-  # every control flop would dominate the synthesis report. The synthesis
-  # report sets RESET_UNTIMED and leaves it out. Layout buffers the net and
-  # times it like the other inputs.
-  if {[info exists ::env(RESET_UNTIMED)]} {
-    set_false_path -from $reset_port
-  }
+if {[llength $reset_port] > 0 && [info exists ::env(RESET_UNTIMED)]} {
+  set_false_path -from $reset_port
 }
