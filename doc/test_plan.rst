@@ -2057,9 +2057,9 @@ Results
 ~~~~~~~
 
 ``make -j3 formal`` took about 640 s of wall time on 8 cores shared with
-other jobs (load average 20 to 30). Each proof has a time-out, 600 s for
-the ordering table and the owner proof and 420 s for the others, and a
-time-out fails it.
+other jobs (load average 20 to 30). Each proof has a time-out, 1,800 s for
+the two proofs of the ordering table, 600 s for the owner proof and 420 s
+for the others, and a time-out fails it.
 
 ==============  ======  ==========  ======
 Proof           Result  Reach       Time
@@ -2096,7 +2096,9 @@ steps 0 to 7 in 18 minutes on a loaded machine and was stopped after step 8
 had run for more than 30 minutes, so depth 12 is not reached. The CI task
 of readorder took 1,128 s in a later run on a machine loaded with
 synthesis, layout and other proofs, so its time-out is 30 minutes where the
-other proofs have 7 to 10.
+other proofs have 7 to 10. The commit order proof took 351 s on the table
+with the two-step unlink and ran past 600 s twice on a loaded machine, so it
+has 30 minutes too.
 Before the port, the depth-12 run on the previous table was stopped after
 step 7 had run for 9 minutes, so we expect it to take hours.
 

@@ -14,6 +14,7 @@ readorder: depth 8
 readorder_deep: mode bmc
 readorder_deep: depth 12
 timeout 600
+order: timeout 1800
 readorder: timeout 1800
 readorder_deep: timeout 14400
 
