@@ -444,6 +444,30 @@ Tests
        write's B must come within 46 cycles of link up. The read must end
        within the read bound of link up, or 42 cycles later when it follows
        the write.
+   * - write behind a read waiting for a tracker
+     - top_hold_link_wait_small, _mid
+     - every read tracker but one holds a read of ID 5 that the home keeps
+       back. A two-line read of ID 3 to P and X follows, so X must wait for
+       a tracker, then writes of ID 3 to Y in another page (grant held) and
+       to X, zero or two cycles apart, with X full or partial. One held read
+       is let go. The read must end within 104 cycles at the small build and
+       96 at the mid build of the cycle after that read's RLAST (idle request
+       bound of 4, the 60-cycle read, two lines of R beats and a margin of
+       24), without waiting for the grant of Y. The write of X must ask for
+       ownership after the last READ_DATA of X, X must come back as it was
+       before the write, and both B of ID 3 must follow the release of Y
+       within 40 cycles each.
+   * - device read across a region change
+     - top_hold_device_region_small, _mid
+     - region 7 makes eight pages device. A device read of ID 4 to line X is
+       answered RETRY and its CREDIT_GRANT is kept back. A region of lower
+       number then makes X's page coherent, and a device write of ID 2 to the
+       next device page and a write of ID 2 to X (full or partial) follow.
+       The CREDIT_GRANT is let go 0 or 40 cycles after the AW of X. The bridge
+       must not hang. The device read must send READ_DEVICE twice and end
+       with OKAY and the line from before the write. The write of X must ask
+       for ownership after the READ_DATA, and the device write must leave
+       after it. Both B of ID 2 must be OKAY.
 
 Far atomics
 -----------

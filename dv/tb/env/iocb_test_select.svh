@@ -122,6 +122,8 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "younger_many_reads": begin iocb_test_younger_many_reads test = new(env); return test; end
     "younger_write_rate": begin iocb_test_younger_write_rate test = new(env); return test; end
     "younger_reset": begin iocb_test_younger_reset test = new(env); return test; end
+    "hold_link_wait": begin iocb_test_hold_link_wait test = new(env); return test; end
+    "hold_device_region": begin iocb_test_hold_device_region test = new(env); return test; end
     default: return null;
   endcase
 endfunction
