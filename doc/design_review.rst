@@ -440,8 +440,8 @@ point and replay) was reviewed before the RTL was written.
      - The read tracker keeps the read in the link stage in a register,
        compares it with every write key and hands its record to the entry
        at allocation.
-     - top_hold_link_wait_small and _mid, iocb_hold_checker in every
-       top-level test
+     - iocb_hold_checker in every top-level test. No directed test of a
+       read waiting in the link stage yet.
    * - O2
      - A device read of ID B to X is retried, its page becomes coherent,
        and a write of ID A to X, behind a device write of ID A, is granted.
@@ -450,17 +450,14 @@ point and replay) was reviewed before the RTL was written.
      - high
      - A device read is open until its READ_DATA arrives and holds a write
        of its line of any ID.
-     - top_hold_device_region_small and _mid
+     - No test yet.
    * - O3
      - Alternating AR and AW bursts of one ID each wait at their head for
        the other's, so mixed traffic of one ID uses under half of each bus.
      - medium
      - A write waits at the AW head only for older reads of its ID in its
        4 KB page. Reads still wait for every older write of their ID.
-     - top_mixed_one_id_4_mid and _64_mid (R 75.0% and 76.2% before and
-       after the change, held back by the older rule that a read waits for
-       the allocation of earlier write bursts of its ID, listed as a known
-       issue)
+     - No rate test of mixed traffic of one ID yet.
    * - O4
      - The rule for reads of another ID rested on allocation order, which
        the ports do not show, and the specification still said that a
