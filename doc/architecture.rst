@@ -40,7 +40,7 @@ Units
    * - ``iocb_read_tracker``
      - ``iocb_read_tracker_entry``
      - tracker state, free list, request mask and read data RAMs, snapshot
-       reads, watch and replay, read timeouts, ownership hold compare
+       reads, watch and replay, read timeouts
    * - ``iocb_resp_rob``
      - ``iocb_resp_rob_bresp``, ``iocb_resp_rob_rlist``,
        ``iocb_resp_rob_rbeat``
@@ -123,11 +123,6 @@ We keep order of acceptance with 12-bit stamps (``IOCB_STAMP_WIDTH``). A read
 leaves the head of its queue only after every older write burst of its ID has
 handed over its last line in an earlier cycle, found by a stamp compare over
 the four pending bursts of the other channel (active, two queued, input). A
-write burst other than a barrier waits in the same way for the older read
-bursts of its ID in its 4 KB page, so every line of an older read of its ID
-and line is taken by the ordering table before it (see Ownership hold). An
-atomic waits for every older read burst of its ID. The page compare keeps
-read and write streams of one ID to different buffers apart. A
 device burst hands over lines only after every older burst of the other
 channel has handed over all of its lines. A barrier is never looked up in the
 map. It goes as one line operation of type coherent, and its W beats are
@@ -460,84 +455,6 @@ Measured in the unit testbench, the commit rate is 1.00 per cycle with grants
 returned youngest first at every build, for full lines, partial lines,
 non-coherent and no-snoop writes.
 
-Ownership hold
-~~~~~~~~~~~~~~
-
-A write does not ask for ownership while an open read of its ID and line is
-ahead of it. Otherwise the home could grant the line and then hold the read
-by H4 until the write-back, which waits behind the older writes of the
-write's stream. A read tracker is open while it is busy, is a read, CLEAN or
-INVALIDATE, and is not ``rt_ready``. An entry is ready once its final data is
-in, its ordering point has passed and no replay is pending, or once it has
-timed out and passed its ordering point. A device read is open until its
-READ_DATA arrives, even after a timeout, and it matches a write of any ID,
-because the device order completes it only on its data. Every other write
-asks for ownership as before. Device writes and atomics are never held.
-
-The read tracker finds the open reads ahead of each new write with the write
-key, its ID and line. Cycle names are those of the allocation pipeline, for a
-write in T in cycle t.
-
-=====  ==============================================================
-Cycle  Work
-=====  ==============================================================
-K      Each group of 16 read trackers loads its own copy of the write
-       key (``wkey_id`` and ``wkey_line`` with ``wkey_load``), at the
-       edge where the ordering table loads its key copies.
-T      Every entry compares its ID and line with its group copy and
-       registers the hit if it is open. The read in A is compared on
-       the group copy of its allocation, and the read in the table's L
-       stage on a register loaded when the table took it. The take
-       (``wt_alloc`` of a write that asks for ownership) and
-       ``wt_alloc_index`` are copied per group.
-L      A hit entry that is still open and holds no record records the
-       write's index. A read in L keeps the record in a register until
-       its allocation, and its entry takes it in A. The hits are
-       reduced and registered as ``rt_hold_valid`` with
-       ``rt_hold_index``.
-t + 2  The write tracker keeps the write's request low and sets its
-       hold flag. This is the first cycle in which a new write can ask
-       for ownership.
-=====  ==============================================================
-
-The front end rule of Allocation makes every older read of the write's ID
-and line leave T before the write reaches T. A device read and a coherent
-write can only deadlock through a device write accepted between them, on the
-coherent write's list or ahead of a barrier it waits for. That device write
-waits at the AW head until the device read has left T, so the device read is
-compared with the coherent write. A read waits in L for as long as no read
-tracker is free, so L is compared in every cycle. A read of the write's ID
-that reaches T after the write is younger, and it is not compared. It may
-wait for the write by the same-line rule, and holding the write would then
-deadlock. Every read that is compared was linked before the write became a
-row, and a read waits only for writes that were rows at its link, so it
-reaches its final data without the write.
-
-An entry records only the first write that hits it. A later write of the same
-line waits for that write's commit by the same-line rule, and that commit
-comes after the read is closed. The record is dropped when the read closes,
-when its tracker is released and at reset.
-
-A held write is let go by a query. A round-robin pick over the held writes
-sends one index per cycle on ``wt_hold_query``. The read tracker copies it per
-group, every entry compares it with its record and registers the hit, and in
-the next cycle the hits are reduced. A record on its way from the link stage
-to an entry is compared in the link record and in the carried copy. If no
-entry records the write,
-``rt_hold_clear`` names it and the write tracker drops its hold flag in that
-cycle. The write then asks for ownership as usual. With one held write, the
-request can be picked four cycles after ``rt_ready`` of the last open read
-rises, and ``make test-top_read_hold_release_small`` measured 8 cycles from
-the final READ_DATA at the fabric port to the ownership request there. Each
-further held write adds at most one cycle to this.
-
-A clear can only be late, never early, because a record is set only in the L
-stage of its own write, two cycles before the first query of that write. A
-stale clear for a freed write cannot reach a reused tracker, because a
-tracker is freed only after a full ownership round trip on the fabric. A
-bound checker (``iocb_hold_checker``) asserts that a recorded write is held,
-busy, never cleared and never sent.
-
 Snoop engine
 ~~~~~~~~~~~~
 
@@ -787,10 +704,6 @@ watch are these:
   pick) into ``wt_commit`` and the snoop engine's same-cycle hold check,
 * the write-back merge after a macro read,
 * the ownership request and read request pickers over 128 and 256 trackers,
-  with the hold flag and the registered ``rt_hold_index`` compare in front
-  of the ownership request pick,
-* the write key compare over the IDs and lines of 256 read trackers into
-  the hold hit registers, and the reduce into ``rt_hold_valid``,
 * the R start pick over 256 trackers and the R beat address step,
 * the snoop credit compare in the fabric port.
 
@@ -2016,27 +1929,6 @@ means the write may commit now under every rule (including the registered
 chain successor and a parked write), releasable means granted and not
 holdable. A write is never both. ``wt_bdone`` carries the burst index and line
 result to the reorder unit.
-
-Write tracker and read tracker
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These ports carry the ownership hold. Each is a register of its sender.
-
-=========================  =============  ===========================================
-Port                       From           Meaning
-=========================  =============  ===========================================
-``rt_hold_valid``,         read tracker   The write allocated two cycles ago has an
-``rt_hold_index``                         open read ahead of it and must hold.
-``wt_hold_query_valid``,   write tracker  A held write asks whether a read still
-``wt_hold_query_index``                   records it.
-``rt_hold_clear_valid``,   read tracker   No read records this write, so it may
-``rt_hold_clear_index``                   ask for ownership.
-=========================  =============  ===========================================
-
-The read tracker also takes ``wkey_load``, ``wkey_id`` and ``wkey_line`` and the
-read line handshake with its ID, line, opcode and region type from the front
-end, and ``wt_alloc_valid``, ``wt_alloc_index``, ``wt_alloc_opcode`` and
-``wt_alloc_rtype`` from the ordering table.
 
 Snoop engine
 ~~~~~~~~~~~~

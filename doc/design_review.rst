@@ -414,57 +414,3 @@ model notes. Rows P2 to P12 were found by removing one rule at a time.
      - high
      - Every commit path checks that its write is still granted.
      - pipeline model; top_case_p12_small
-
-Ownership hold review
----------------------
-
-The plan that keeps a write's ownership request back while an older read of
-its line has no final data (interface specification, section Read ordering
-point and replay) was reviewed before the RTL was written.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 37 8 32 18
-
-   * - Case
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - O1
-     - The read pool is one tracker from full when a two-line AR of ID A is
-       taken, so its second line X waits in the table's link stage. A
-       younger write of ID A to X finds no entry of X and asks for
-       ownership, and the home holds read X behind its write-back.
-     - high
-     - The read tracker keeps the read in the link stage in a register,
-       compares it with every write key and hands its record to the entry
-       at allocation.
-     - iocb_hold_checker in every top-level test. No directed test of a
-       read waiting in the link stage yet.
-   * - O2
-     - A device read of ID B to X is retried, its page becomes coherent,
-       and a write of ID A to X, behind a device write of ID A, is granted.
-       The resent read is held by H4, the device write waits for the read
-       and the write for the device write.
-     - high
-     - A device read is open until its READ_DATA arrives and holds a write
-       of its line of any ID.
-     - No test yet.
-   * - O3
-     - Alternating AR and AW bursts of one ID each wait at their head for
-       the other's, so mixed traffic of one ID uses under half of each bus.
-     - medium
-     - A write waits at the AW head only for older reads of its ID in its
-       4 KB page. Reads still wait for every older write of their ID.
-     - No rate test of mixed traffic of one ID yet.
-   * - O4
-     - The rule for reads of another ID rested on allocation order, which
-       the ports do not show, and the specification still said that a
-       later write does not delay a read.
-     - low
-     - Only reads of the write's own ID and device reads hold a write. The
-       specification states that a write of another ID can delay a read
-       through H4.
-     - top_read_replay_small and _mid (a relaxed read of ID 1 while a write
-       of ID 2 to its line is written back)

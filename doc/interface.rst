@@ -294,10 +294,8 @@ line are merged into a 64-bit byte mask.
 For a coherent or non-coherent line the bridge then:
 
 * asks for ownership once the line's data is complete, no older write or
-  atomic to the same line is still live, no unfinished barrier is ahead of
-  it and no older read of its ID to the line waits for its final data (see
-  `Read ordering point and replay`_), with OWN_NODATA for a full mask and
-  OWN_DATA otherwise,
+  atomic to the same line is still live and no unfinished barrier is ahead of
+  it (OWN_NODATA for a full mask, OWN_DATA otherwise),
 * acknowledges the grant with GRANT_ACK,
 * commits when the ordering rules allow, by sending the write-back (WB_FULL
   for a full mask, WB_PARTIAL otherwise, ``comp`` 0),
@@ -825,12 +823,9 @@ Read ordering point and replay
 A read is ordered after every write and atomic of its list that was accepted
 before its AR. Its ordering point is reached when all of them have committed.
 A relaxed read reaches it at once. A read is not allocated while an earlier
-accepted write burst of its ID still has lines to allocate, and a write burst
-is not allocated while an earlier accepted read burst of its ID in the same
-4 KB page still has lines to allocate. A read line depends only on writes
-accepted before its AR, so a write of its ID accepted after the AR does not
-delay it. A write of another ID accepted after the AR can delay it, when the
-home holds the read by H4 behind that write's grant.
+accepted write burst of its ID still has lines to allocate, and a read line
+depends only on writes accepted before its AR, so a write accepted after the
+AR does not delay it.
 
 A read waits before it sends its request until every older write or atomic
 to the same line has committed. For writes of its own ID this includes every
@@ -851,28 +846,6 @@ with the event, because a false mark costs only a replay. At its ordering
 point a marked read waits for the answer to its outstanding request, then
 sends one READ_ONCE, and the new data replaces the old. A tracker has at
 most one fabric transaction outstanding. Unwatched reads are not marked.
-
-A write that asks for ownership first waits for the final data of every read
-of its ID to its line that was accepted before its AW. The home holds a read
-of a line that it records as owned by the bridge until the write-back of that
-line (H4), and the write-back of a younger write can wait in its stream
-behind writes to other lines, so a grant to the younger write would delay the
-read. The rule applies to normal reads, CLEAN and INVALIDATE, relaxed or not,
-in coherent and non-coherent regions, and to every write that asks for
-ownership, relaxed and no-snoop ones included. Coherent and non-coherent
-reads of other IDs do not make a write wait.
-
-A read has its final data once its answer has arrived, its ordering point
-has passed and no replay is pending, so a replayed read holds the write until
-the answer to its READ_ONCE. A read that times out counts as having its final
-data from its timeout or its ordering point, whichever is later.
-
-A device read makes a write of its line wait until its READ_DATA arrives,
-whatever the IDs, if the ordering table took the read before the write. This
-covers a line whose region was changed from device to coherent while the
-read was outstanding. The home could otherwise hold the device read by H4
-behind the write, and the device order would then wait for that write. Device
-writes and atomics never wait, and atomics make no write wait.
 
 A read line returns the line as it stood at one instant, no earlier than its
 ordering point and no later than the arrival of its final data or its
@@ -1195,14 +1168,10 @@ one line, same ID               returns the write's bytes or later data.
 A read and an older write to    As for the same ID if the write's line was
 one line, other ID              allocated first. Otherwise as for a younger
                                 write.
-A read and a younger write to   For the same ID, the write asks for
-one line                        ownership only after the read has its final
-                                data, so the read returns data from before
-                                the write. For another ID, the write may take
-                                ownership while the read is outstanding, and
-                                the read returns data from before or after
-                                the write, unless the write commits before
-                                the read's ordering point.
+A read and a younger write to   The write may take ownership while the read
+one line                        is outstanding. The read returns data from
+                                before or after the write, unless the write
+                                commits before the read's ordering point.
 A read and any write of its     The read returns the write's bytes or later
 line that commits before the    data, whatever the write's stream and age
 read's ordering point           (see `Read ordering point and replay`_).
@@ -1210,13 +1179,8 @@ A read and an older write of    The read may be sent first. Its R data waits
 its stream to another line      for the write's commit, and it replays if
                                 marked.
 Two reads of one line           Both may be outstanding. R order per ID only.
-A read, then a write accepted   The write delays no line of the read. A
-later, same ID                  write burst in the read's page is allocated
-                                after every line of the read, and to the
-                                read's line it asks for ownership only after
-                                the read has its final data.
-A snoop and a write waiting     The write holds no grant, so the snoop
-for an older read of its line   misses.
+A read, then a write accepted   The write delays no line of the read.     
+later, same ID
 A snoop and a grant of one      Cannot meet, by H3 and H5.
 line
 A snoop and a commit of one     Stage-two rule. A write that commits in the

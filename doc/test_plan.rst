@@ -235,7 +235,11 @@ Tests
        (FIXED, a three-beat WRAP or unmapped). Reads accepted before the
        first write must complete while its grant is held, a read behind a
        write of its line must be sent no earlier than its write-back, and
-       R order, data and ordering points come from the scoreboard.
+       R order, data and ordering points come from the scoreboard. The full
+       build fails (see the known issues). There the home granted the
+       younger write of the read's line before it answered the read, then
+       held the read as H4 requires, and the write-back waited for the held
+       first write, which was accepted after the read.
    * - atomic beside a read burst
      - top_sweep_atomic_reads_small, _mid
      - held two-line reads take all but two read trackers, then a four-line
@@ -297,18 +301,7 @@ Tests
        cycles and answers reads in sixty, so X is granted while the read is
        outstanding and the home holds the read (H4). The read must complete
        while the grant of Y is held, because both writes were accepted after
-       it.
-   * - write held for an older read
-     - top_read_hold_release_small, _mid
-     - a read of ID 3 to line X, then writes of ID 3 to line Y and line X,
-       zero or three cycles later. The write of X must not ask for
-       ownership while the read's data is held (80 cycles), and must ask
-       within 12 cycles of the final READ_DATA. The final data is the first
-       READ_DATA, or the READ_DATA of the replay after a SNP_INVALIDATE
-       while an older write keeps the read before its ordering point. In a
-       third case a reset comes while the write waits, and a new write of X
-       follows it. That write and the write of Y must each ask at most two
-       cycles later after their AW than a write of an idle bridge does.
+       it. Both builds fail (see the known issues).
    * - chain retire and a new access of its line
      - top_chain_retire_small, _mid, _full
      - writes of ID 1 are let go together, either three writes of line X,
@@ -389,7 +382,8 @@ Tests
        of 4, the 60-cycle read, one line of R beats and a margin of 24). Its
        R data must equal the last READ_DATA of its line and the line as it
        was before the writes, and each B of ID 3 must follow the release of
-       Y, or the B before it, within 40 cycles.
+       Y, or the B before it, within 40 cycles. Both builds fail (see the
+       known issues).
    * - younger writes of another stream
      - top_younger_other_stream_small, _mid
      - as above with the writes from ID 5, or from ID 3 with ID-based
@@ -398,7 +392,8 @@ Tests
        same-ID test. A write of ID 5 may take ownership while the read is
        outstanding, so the read may wait for the write-back of X (H4). Its
        bound then runs from that write-back plus one line of beats and the
-       margin, and the scoreboard checks its data.
+       margin, and the scoreboard checks its data. Both builds fail the cases
+       with ID 3 (see the known issues).
    * - replay while a younger write waits
      - top_younger_replay_small, _mid
      - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
@@ -407,7 +402,8 @@ Tests
        write. The read must send READ_WATCHED and one READ_ONCE after Z's
        write-back, end within the read bound of that write-back and return
        the last READ_DATA, which must hold the CPU's line. The snoop must be
-       answered SNOOP_INVALID, because the write of X holds no grant.
+       answered SNOOP_INVALID, because the write of X holds no grant. Both
+       builds fail (see the known issues).
    * - snoop at the data of a read before a younger write
      - top_younger_data_edge_small, _mid
      - as the replay case with an SNP_INVALIDATE from the home in place of
@@ -415,7 +411,8 @@ Tests
        read's first READ_DATA, each offset tried up to three times. The read
        was sent before the snoop, so it must replay once in every case, with
        the same checks as the replay case and the line unchanged. An offset
-       that is never reached fails the test.
+       that is never reached fails the test. Both builds fail (see the known
+       issues).
    * - reads of one line, then a write
      - top_younger_many_reads_small, _mid
      - reads of line X from IDs 3, 4, 3 and 5, then, once all four requests
@@ -425,7 +422,8 @@ Tests
        per read ahead of it, or for a read of another ID within that margin
        of the write-back of X. The reads of the write's ID must return the
        line from before the write. The write's B must come within 42 cycles
-       of the last READ_DATA of the older reads.
+       of the last READ_DATA of the older reads. Both builds fail the cases
+       with a write of ID 3 (see the known issues).
    * - other writes beside reads of one line
      - top_younger_write_rate_small, _mid
      - four reads of a line wait at the home, and a write of ID 7 waits

@@ -29,7 +29,6 @@ rtl/iocb_order_table_heads.v
 rtl/iocb_order_table_write_entry.v
 rtl/iocb_read_tracker.v
 rtl/iocb_read_tracker_entry.v
-rtl/iocb_read_tracker_hold.v
 rtl/iocb_read_tracker_report.v
 rtl/iocb_resp_rob.v
 rtl/iocb_resp_rob_bresp.v
@@ -43,6 +42,5 @@ rtl/iocb_write_tracker_report.v
 rtl/iocb_write_tracker_request.v
 rtl/iocb_write_tracker_writeback.v
 rtl/iocb_write_tracker_ack.v
-rtl/iocb_write_tracker_hold.v
 rtl/iocb_write_tracker_select.v
 rtl/iocb_top.v

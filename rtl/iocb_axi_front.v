@@ -393,11 +393,9 @@ module iocb_axi_front #(
   wire [PENDING-1:0] aw_pending_valid;
   wire [PENDING*ID_WIDTH-1:0] aw_pending_id;
   wire [PENDING*IOCB_STAMP_WIDTH-1:0] aw_pending_stamp;
-  wire [PENDING*(ADDR_WIDTH-IOCB_PAGE_OFFSET)-1:0] aw_pending_page;
   wire [PENDING-1:0] ar_pending_valid;
   wire [PENDING*ID_WIDTH-1:0] ar_pending_id;
   wire [PENDING*IOCB_STAMP_WIDTH-1:0] ar_pending_stamp;
-  wire [PENDING*(ADDR_WIDTH-IOCB_PAGE_OFFSET)-1:0] ar_pending_page;
   wire [IOCB_LINE_BYTES-1:0] aw_mask_unused;
   wire aw_line_drop;
   wire [IOCB_LINE_OFFSET-1:0] aw_line_offset;
@@ -468,11 +466,9 @@ module iocb_axi_front #(
       .pending_valid(aw_pending_valid),
       .pending_id(aw_pending_id),
       .pending_stamp(aw_pending_stamp),
-      .pending_page(aw_pending_page),
       .other_valid(ar_pending_valid),
       .other_id(ar_pending_id),
       .other_stamp(ar_pending_stamp),
-      .other_page(ar_pending_page),
       .m_key_load(m_wkey_load),
       .m_key_id(m_wkey_id),
       .m_key_tag(m_wkey_tag),
@@ -569,11 +565,9 @@ module iocb_axi_front #(
       .pending_valid(ar_pending_valid),
       .pending_id(ar_pending_id),
       .pending_stamp(ar_pending_stamp),
-      .pending_page(ar_pending_page),
       .other_valid(aw_pending_valid),
       .other_id(aw_pending_id),
       .other_stamp(aw_pending_stamp),
-      .other_page(aw_pending_page),
       .m_key_load(m_rkey_load),
       .m_key_id(m_rkey_id),
       .m_key_tag(m_rkey_tag),

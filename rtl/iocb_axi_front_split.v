@@ -24,11 +24,9 @@ module iocb_axi_front_split #(
     pending_valid,
     pending_id,
     pending_stamp,
-    pending_page,
     other_valid,
     other_id,
     other_stamp,
-    other_page,
     m_key_load,
     m_key_id,
     m_key_tag,
@@ -132,11 +130,9 @@ module iocb_axi_front_split #(
   output wire [PENDING-1:0] pending_valid;
   output wire [PENDING*ID_WIDTH-1:0] pending_id;
   output wire [PENDING*IOCB_STAMP_WIDTH-1:0] pending_stamp;
-  output wire [PENDING*(ADDR_WIDTH-IOCB_PAGE_OFFSET)-1:0] pending_page;
   input wire [PENDING-1:0] other_valid;
   input wire [PENDING*ID_WIDTH-1:0] other_id;
   input wire [PENDING*IOCB_STAMP_WIDTH-1:0] other_stamp;
-  input wire [PENDING*(ADDR_WIDTH-IOCB_PAGE_OFFSET)-1:0] other_page;
 
   // NEXT LINE, FOR THE ORDERING TABLE'S KEY COPIES
   output wire m_key_load;  // the line register takes a new line
@@ -475,7 +471,6 @@ module iocb_axi_front_split #(
   // ORDER AGAINST THE OTHER CHANNEL
   wire [PENDING-1:0] older_than_head;
   wire [PENDING-1:0] same_id_as_head;
-  wire [PENDING-1:0] same_page_as_head;
   wire order_block;
   wire head_device_wait;
 
@@ -485,17 +480,13 @@ module iocb_axi_front_split #(
   generate
     for (slot = 0; slot < PENDING; slot = slot + 1) begin : g_same_id
       assign same_id_as_head[slot] = other_id[slot*ID_WIDTH+:ID_WIDTH] == head_id;
-      assign same_page_as_head[slot] =
-          other_page[slot*PAGE_WIDTH+:PAGE_WIDTH] == head_addr[ADDR_WIDTH-1:IOCB_PAGE_OFFSET];
     end
   endgenerate
 
   // A read waits at the head for older writes of its ID to finish splitting,
   // and an atomic for older reads of its ID, so that R records of one ID
-  // reach the reorder unit in order of acceptance. A write waits for older
-  // reads of its ID in its page, so those reads reach the trackers first.
-  assign order_block = ((WRITE == 0) || is_atomic) ? |(older_than_head & same_id_as_head) :
-      !is_barrier && |(older_than_head & same_id_as_head & same_page_as_head);
+  // reach the reorder unit in order of acceptance.
+  assign order_block = ((WRITE == 0) || is_atomic) && |(older_than_head & same_id_as_head);
   assign head_device_wait = map_type == IOCB_RTYPE_DEVICE && !is_barrier && !local_error &&
       |older_than_head;
 
@@ -726,9 +717,6 @@ module iocb_axi_front_split #(
                        slot0_reg[QUEUE_WIDTH-1-:ID_WIDTH], id_reg};
   assign pending_stamp = {s_stamp, slot1_reg[IOCB_STAMP_WIDTH-1:0],
                           slot0_reg[IOCB_STAMP_WIDTH-1:0], stamp_reg};
-  assign pending_page = {s_addr[ADDR_WIDTH-1:IOCB_PAGE_OFFSET],
-                         slot1_reg[QUEUE_WIDTH-ID_WIDTH-1-:PAGE_WIDTH],
-                         slot0_reg[QUEUE_WIDTH-ID_WIDTH-1-:PAGE_WIDTH], page};
 
   // KEY OUTPUTS
   // The values the line register holds after this edge, so that the ordering

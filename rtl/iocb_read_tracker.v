@@ -78,26 +78,7 @@ module iocb_read_tracker #(
     err_id,
     err_tag,
     rt_alloc_id,
-    rt_alloc_tag,
-    wkey_load,
-    wkey_id,
-    wkey_line,
-    rline_valid,
-    rline_ready,
-    rline_id,
-    rline_line,
-    rline_opcode,
-    rline_rtype,
-    wt_alloc_valid,
-    wt_alloc_index,
-    wt_alloc_opcode,
-    wt_alloc_rtype,
-    rt_hold_valid,
-    rt_hold_index,
-    wt_hold_query_valid,
-    wt_hold_query_index,
-    rt_hold_clear_valid,
-    rt_hold_clear_index
+    rt_alloc_tag
 );
 
   `include "iocb_defs.vh"
@@ -184,29 +165,6 @@ module iocb_read_tracker #(
   output wire [IOCB_TAG_WIDTH-1:0] err_tag;
   input wire [ID_WIDTH-1:0] rt_alloc_id;
   input wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
-
-  // OWNERSHIP HOLD
-  input wire wkey_load;
-  input wire [ID_WIDTH-1:0] wkey_id;
-  input wire [LINE_ADDR_WIDTH-1:0] wkey_line;
-  input wire rline_valid;
-  input wire rline_ready;
-  input wire [ID_WIDTH-1:0] rline_id;
-  input wire [LINE_ADDR_WIDTH-1:0] rline_line;
-  input wire [IOCB_OPCODE_WIDTH-1:0] rline_opcode;
-  input wire [IOCB_RTYPE_WIDTH-1:0] rline_rtype;
-  input wire wt_alloc_valid;
-  input wire [WT_INDEX_WIDTH-1:0] wt_alloc_index;
-  input wire [IOCB_OPCODE_WIDTH-1:0] wt_alloc_opcode;
-  input wire [IOCB_RTYPE_WIDTH-1:0] wt_alloc_rtype;
-  output wire rt_hold_valid;
-  output wire [WT_INDEX_WIDTH-1:0] rt_hold_index;
-  input wire wt_hold_query_valid;
-  input wire [WT_INDEX_WIDTH-1:0] wt_hold_query_index;
-  output wire rt_hold_clear_valid;
-  output wire [WT_INDEX_WIDTH-1:0] rt_hold_clear_index;
-  wire [READ_TRACKERS-1:0] hold_open;
-  wire [READ_TRACKERS-1:0] hold_device;
 
   // REPORT FIELDS
   wire [READ_TRACKERS*ID_WIDTH-1:0] id_flat;
@@ -486,11 +444,8 @@ module iocb_read_tracker #(
           .alloc_id(alloc_id_reg[GROUP*ID_WIDTH+:ID_WIDTH]),
           .alloc_tag(alloc_tag_reg[GROUP*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
           .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
-          .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
-          .open(hold_open[tracker])
+          .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH])
       );
-
-      assign hold_device[tracker] = request_attr_flat[tracker*IOCB_ATTR_WIDTH+IOCB_ATTR_DEVICE_BIT];
 
       assign atomic_mark[tracker] = atomic_valid &
           (rt_line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] == atomic_line);
@@ -709,45 +664,5 @@ module iocb_read_tracker #(
   assign m_rreq_attr = rreq_attr_reg;
   assign m_rreq_mask = mask_held_reg ? mask_held_data_reg : mask_read;
   assign m_rreq_allow_retry = rreq_allow_retry_reg;
-
-  // OWNERSHIP HOLD
-  iocb_read_tracker_hold #(
-      .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
-      .ID_WIDTH(ID_WIDTH),
-      .WRITE_TRACKERS(WRITE_TRACKERS),
-      .READ_TRACKERS(READ_TRACKERS)
-  ) u_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wkey_load(wkey_load),
-      .wkey_id(wkey_id),
-      .wkey_line(wkey_line),
-      .rline_valid(rline_valid),
-      .rline_ready(rline_ready),
-      .rline_id(rline_id),
-      .rline_line(rline_line),
-      .rline_opcode(rline_opcode),
-      .rline_rtype(rline_rtype),
-      .wt_alloc_valid(wt_alloc_valid),
-      .wt_alloc_index(wt_alloc_index),
-      .wt_alloc_opcode(wt_alloc_opcode),
-      .wt_alloc_rtype(wt_alloc_rtype),
-      .rt_alloc_valid(rt_alloc_valid),
-      .rt_alloc_index(free_head_index),
-      .rt_alloc_id(rt_alloc_id),
-      .rt_alloc_line(rt_alloc_line),
-      .rt_alloc_opcode(rt_alloc_opcode),
-      .rt_alloc_rtype(rt_alloc_rtype),
-      .id_flat(id_flat),
-      .line_flat(rt_line_flat),
-      .device(hold_device),
-      .open(hold_open),
-      .rt_hold_valid(rt_hold_valid),
-      .rt_hold_index(rt_hold_index),
-      .wt_hold_query_valid(wt_hold_query_valid),
-      .wt_hold_query_index(wt_hold_query_index),
-      .rt_hold_clear_valid(rt_hold_clear_valid),
-      .rt_hold_clear_index(rt_hold_clear_index)
-  );
 
 endmodule

@@ -58,8 +58,7 @@ module iocb_read_tracker_entry #(
     alloc_id,
     alloc_tag,
     id,
-    tag,
-    open
+    tag
 );
 
   `include "iocb_defs.vh"
@@ -136,7 +135,6 @@ module iocb_read_tracker_entry #(
   input wire [IOCB_TAG_WIDTH-1:0] alloc_tag;
   output wire [ID_WIDTH-1:0] id;
   output wire [IOCB_TAG_WIDTH-1:0] tag;
-  output wire open;  // holds back a younger write of the line
 
   function [IOCB_AXI_RESP_WIDTH-1:0] fabric_resp;
     input [IOCB_FAB_ERROR_WIDTH-1:0] error;
@@ -490,7 +488,6 @@ module iocb_read_tracker_entry #(
   assign err_poison = err_poison_reg;
   assign err_timeout = err_timeout_reg;
   assign atomic_done = done_reg;
-  assign open = busy & ~is_atomic & (device_reg ? (state_reg != STATE_DONE) : ~ready_reg);
 
   // REPORT FIELDS
   reg [ID_WIDTH-1:0] id_reg;

@@ -422,14 +422,6 @@ module iocb_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ID_WIDTH-1:0] wt_alloc_id;
   wire [IOCB_TAG_WIDTH-1:0] wt_alloc_tag;
-
-  // OWNERSHIP HOLD
-  wire rt_hold_valid;
-  wire [WT_INDEX_WIDTH-1:0] rt_hold_index;
-  wire wt_hold_query_valid;
-  wire [WT_INDEX_WIDTH-1:0] wt_hold_query_index;
-  wire rt_hold_clear_valid;
-  wire [WT_INDEX_WIDTH-1:0] rt_hold_clear_index;
   wire [ID_WIDTH-1:0] rt_alloc_id;
   wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
 
@@ -970,13 +962,7 @@ module iocb_top #(
       .err_line(wt_err_line),
       .err_id(wt_err_id),
       .err_tag(wt_err_tag),
-      .err_counts(wt_err_counts),
-      .rt_hold_valid(rt_hold_valid),
-      .rt_hold_index(rt_hold_index),
-      .rt_hold_clear_valid(rt_hold_clear_valid),
-      .rt_hold_clear_index(rt_hold_clear_index),
-      .wt_hold_query_valid(wt_hold_query_valid),
-      .wt_hold_query_index(wt_hold_query_index)
+      .err_counts(wt_err_counts)
   );
 
   iocb_read_tracker #(
@@ -1058,26 +1044,7 @@ module iocb_top #(
       .err_id(rt_err_id),
       .err_tag(rt_err_tag),
       .rt_alloc_id(rt_alloc_id),
-      .rt_alloc_tag(rt_alloc_tag),
-      .wkey_load(wkey_load),
-      .wkey_id(wkey_id),
-      .wkey_line(wkey_line),
-      .rline_valid(rline_valid),
-      .rline_ready(rline_ready),
-      .rline_id(rline_id),
-      .rline_line(rline_line),
-      .rline_opcode(rline_opcode),
-      .rline_rtype(rline_rtype),
-      .wt_alloc_valid(wt_alloc_valid),
-      .wt_alloc_index(wt_alloc_index),
-      .wt_alloc_opcode(wt_alloc_opcode),
-      .wt_alloc_rtype(wt_alloc_rtype),
-      .rt_hold_valid(rt_hold_valid),
-      .rt_hold_index(rt_hold_index),
-      .wt_hold_query_valid(wt_hold_query_valid),
-      .wt_hold_query_index(wt_hold_query_index),
-      .rt_hold_clear_valid(rt_hold_clear_valid),
-      .rt_hold_clear_index(rt_hold_clear_index)
+      .rt_alloc_tag(rt_alloc_tag)
   );
 
   iocb_resp_rob #(

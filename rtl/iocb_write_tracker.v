@@ -100,13 +100,7 @@ module iocb_write_tracker #(
     err_line,
     err_id,
     err_tag,
-    err_counts,
-    rt_hold_valid,
-    rt_hold_index,
-    rt_hold_clear_valid,
-    rt_hold_clear_index,
-    wt_hold_query_valid,
-    wt_hold_query_index
+    err_counts
 );
 
   `include "iocb_defs.vh"
@@ -215,15 +209,6 @@ module iocb_write_tracker #(
   output wire [ID_WIDTH-1:0] err_id;
   output wire [IOCB_TAG_WIDTH-1:0] err_tag;
   output wire [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
-
-  // OWNERSHIP HOLD
-  input wire rt_hold_valid;
-  input wire [WT_INDEX_WIDTH-1:0] rt_hold_index;
-  input wire rt_hold_clear_valid;
-  input wire [WT_INDEX_WIDTH-1:0] rt_hold_clear_index;
-  output wire wt_hold_query_valid;
-  output wire [WT_INDEX_WIDTH-1:0] wt_hold_query_index;
-  wire [WRITE_TRACKERS-1:0] request_held;
 
   localparam FOLD_SLICES = (LINE_ADDR_WIDTH + IOCB_HOME_WIDTH - 1) / IOCB_HOME_WIDTH;
   localparam FOLD_WIDTH = FOLD_SLICES * IOCB_HOME_WIDTH;
@@ -596,7 +581,7 @@ module iocb_write_tracker #(
   ) u_request (
       .clk(clk),
       .rst_n(rst_n),
-      .request(request & ~request_held),
+      .request(request),
       .request_allow_retry(request_allow_retry),
       .line_flat(wt_line_flat),
       .home_flat(home_flat),
@@ -875,22 +860,5 @@ module iocb_write_tracker #(
   assign wt_bdone_bidx = bdone_bidx;
   assign wt_bdone_resp = bdone_resp;
   assign wt_bdone_rt_index = bdone_rt_index;
-
-  // OWNERSHIP HOLD
-  iocb_write_tracker_hold #(
-      .WRITE_TRACKERS(WRITE_TRACKERS)
-  ) u_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_valid(wt_alloc_valid),
-      .alloc_index(wt_alloc_index),
-      .rt_hold_valid(rt_hold_valid),
-      .rt_hold_index(rt_hold_index),
-      .rt_hold_clear_valid(rt_hold_clear_valid),
-      .rt_hold_clear_index(rt_hold_clear_index),
-      .held(request_held),
-      .wt_hold_query_valid(wt_hold_query_valid),
-      .wt_hold_query_index(wt_hold_query_index)
-  );
 
 endmodule

@@ -53,11 +53,7 @@ module iocb_formal_owner #(
     s_snp_line,
     m_snprsp_ready,
     rt_line_flat,
-    rt_watched,
-    rt_hold_valid,
-    rt_hold_index,
-    rt_hold_clear_valid,
-    rt_hold_clear_index
+    rt_watched
 );
 
   `include "iocb_defs.vh"
@@ -123,15 +119,6 @@ module iocb_formal_owner #(
   input wire m_snprsp_ready;
   input wire [READ_TRACKERS*LINE_ADDR_WIDTH-1:0] rt_line_flat;
   input wire [READ_TRACKERS-1:0] rt_watched;
-
-  // OWNERSHIP HOLD
-  // Free inputs, so the proof covers any pattern of holds and clears.
-  input wire rt_hold_valid;
-  input wire [WT_INDEX_WIDTH-1:0] rt_hold_index;
-  input wire rt_hold_clear_valid;
-  input wire [WT_INDEX_WIDTH-1:0] rt_hold_clear_index;
-  wire wt_hold_query_valid;
-  wire [WT_INDEX_WIDTH-1:0] wt_hold_query_index;
 
   // RESET
   // The proof starts in reset for one cycle and is never reset again.
@@ -351,13 +338,7 @@ module iocb_formal_owner #(
       .err_line(err_line),
       .err_id(err_id),
       .err_tag(err_tag),
-      .err_counts(err_counts),
-      .rt_hold_valid(rt_hold_valid),
-      .rt_hold_index(rt_hold_index),
-      .rt_hold_clear_valid(rt_hold_clear_valid),
-      .rt_hold_clear_index(rt_hold_clear_index),
-      .wt_hold_query_valid(wt_hold_query_valid),
-      .wt_hold_query_index(wt_hold_query_index)
+      .err_counts(err_counts)
   );
 
 endmodule

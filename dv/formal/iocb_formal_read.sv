@@ -46,22 +46,7 @@ module iocb_formal_read #(
     s_rdat_valid,
     s_rdat_index,
     s_rdat_poison,
-    s_rdat_error,
-    wkey_load,
-    wkey_id,
-    wkey_line,
-    rline_valid,
-    rline_ready,
-    rline_id,
-    rline_line,
-    rline_opcode,
-    rline_rtype,
-    wt_alloc_valid,
-    wt_alloc_index,
-    wt_alloc_opcode,
-    wt_alloc_rtype,
-    wt_hold_query_valid,
-    wt_hold_query_index
+    s_rdat_error
 );
 
   `include "iocb_defs.vh"
@@ -115,28 +100,6 @@ module iocb_formal_read #(
   input wire [RT_INDEX_WIDTH-1:0] s_rdat_index;
   input wire s_rdat_poison;
   input wire [IOCB_FAB_ERROR_WIDTH-1:0] s_rdat_error;
-
-  // OWNERSHIP HOLD
-  // Free inputs. No proved property reads the hold answers.
-  input wire wkey_load;
-  input wire [ID_WIDTH-1:0] wkey_id;
-  input wire [LINE_ADDR_WIDTH-1:0] wkey_line;
-  input wire rline_valid;
-  input wire rline_ready;
-  input wire [ID_WIDTH-1:0] rline_id;
-  input wire [LINE_ADDR_WIDTH-1:0] rline_line;
-  input wire [IOCB_OPCODE_WIDTH-1:0] rline_opcode;
-  input wire [IOCB_RTYPE_WIDTH-1:0] rline_rtype;
-  input wire wt_alloc_valid;
-  input wire [WT_INDEX_WIDTH-1:0] wt_alloc_index;
-  input wire [IOCB_OPCODE_WIDTH-1:0] wt_alloc_opcode;
-  input wire [IOCB_RTYPE_WIDTH-1:0] wt_alloc_rtype;
-  input wire wt_hold_query_valid;
-  input wire [WT_INDEX_WIDTH-1:0] wt_hold_query_index;
-  wire rt_hold_valid;
-  wire [WT_INDEX_WIDTH-1:0] rt_hold_index;
-  wire rt_hold_clear_valid;
-  wire [WT_INDEX_WIDTH-1:0] rt_hold_clear_index;
 
   // RESET
   // The proof starts in reset for one cycle and is never reset again.
@@ -270,26 +233,7 @@ module iocb_formal_read #(
       .err_id(err_id),
       .err_tag(err_tag),
       .rt_alloc_id(rt_alloc_id),
-      .rt_alloc_tag(rt_alloc_tag),
-      .wkey_load(wkey_load),
-      .wkey_id(wkey_id),
-      .wkey_line(wkey_line),
-      .rline_valid(rline_valid),
-      .rline_ready(rline_ready),
-      .rline_id(rline_id),
-      .rline_line(rline_line),
-      .rline_opcode(rline_opcode),
-      .rline_rtype(rline_rtype),
-      .wt_alloc_valid(wt_alloc_valid),
-      .wt_alloc_index(wt_alloc_index),
-      .wt_alloc_opcode(wt_alloc_opcode),
-      .wt_alloc_rtype(wt_alloc_rtype),
-      .rt_hold_valid(rt_hold_valid),
-      .rt_hold_index(rt_hold_index),
-      .wt_hold_query_valid(wt_hold_query_valid),
-      .wt_hold_query_index(wt_hold_query_index),
-      .rt_hold_clear_valid(rt_hold_clear_valid),
-      .rt_hold_clear_index(rt_hold_clear_index)
+      .rt_alloc_tag(rt_alloc_tag)
   );
 
 endmodule

@@ -10,7 +10,7 @@ timeout 420
 smtbmc yices
 
 [script]
-read_slang -I . --top iocb_formal_read iocb_formal_read.sv iocb_formal_env.sv iocb_formal_read_bind.sv iocb_read_tracker.v iocb_read_tracker_entry.v iocb_read_tracker_hold.v iocb_read_tracker_report.v iocb_free_list.v iocb_onehot_encoder.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_read_life_checker.sv iocb_formal_helpers.sv
+read_slang -I . --top iocb_formal_read iocb_formal_read.sv iocb_formal_env.sv iocb_formal_read_bind.sv iocb_read_tracker.v iocb_read_tracker_entry.v iocb_read_tracker_report.v iocb_free_list.v iocb_onehot_encoder.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_read_life_checker.sv iocb_formal_helpers.sv
 prep -top iocb_formal_read
 # Line data and byte masks are never read by a property, so the RAM bits that
 # carry them are mapped to flops and dropped as unused.
@@ -23,7 +23,6 @@ opt_clean
 ../../rtl/include/iocb_defs.vh
 ../../rtl/iocb_read_tracker.v
 ../../rtl/iocb_read_tracker_entry.v
-../../rtl/iocb_read_tracker_hold.v
 ../../rtl/iocb_read_tracker_report.v
 ../../rtl/common/iocb_free_list.v
 ../../rtl/common/iocb_onehot_encoder.v

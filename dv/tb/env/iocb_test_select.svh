@@ -108,7 +108,6 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "barrier_read_line": begin iocb_test_barrier_read_line test = new(env); return test; end
     "write_read_other_id": begin iocb_test_write_read_other_id test = new(env); return test; end
     "read_younger_grant": begin iocb_test_read_younger_grant test = new(env); return test; end
-    "read_hold_release": begin iocb_test_read_hold_release test = new(env); return test; end
     "chain_retire": begin iocb_test_chain_retire test = new(env); return test; end
     "chain_three_way": begin iocb_test_chain_three_way test = new(env); return test; end
     "chain_barrier": begin iocb_test_chain_barrier test = new(env); return test; end

@@ -14,7 +14,6 @@ rtl/iocb_write_tracker_request.v
 rtl/iocb_write_tracker_commit.v
 rtl/iocb_write_tracker_writeback.v
 rtl/iocb_write_tracker_ack.v
-rtl/iocb_write_tracker_hold.v
 rtl/iocb_write_tracker_select.v
 rtl/iocb_write_tracker.v
 dv/unit/write_tracker/tb_write_tracker.sv

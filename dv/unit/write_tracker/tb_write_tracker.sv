@@ -190,8 +190,6 @@ module tb_write_tracker #(
   logic [ID_WIDTH-1:0] err_id;
   logic [IOCB_TAG_WIDTH-1:0] err_tag;
   logic [IOCB_ERR_TYPES*WT_COUNT_WIDTH-1:0] err_counts;
-  logic wt_hold_query_valid;
-  logic [WT_INDEX_WIDTH-1:0] wt_hold_query_index;
 
   iocb_write_tracker #(
       .ADDR_WIDTH(ADDR_WIDTH),
@@ -294,13 +292,7 @@ module tb_write_tracker #(
       .err_line(err_line),
       .err_id(err_id),
       .err_tag(err_tag),
-      .err_counts(err_counts),
-      .rt_hold_valid(1'b0),
-      .rt_hold_index('0),
-      .rt_hold_clear_valid(1'b0),
-      .rt_hold_clear_index('0),
-      .wt_hold_query_valid(wt_hold_query_valid),
-      .wt_hold_query_index(wt_hold_query_index)
+      .err_counts(err_counts)
   );
 
   // CLOCK

@@ -275,13 +275,17 @@ Each line is a missing feature, a gap in the tests, a weakness found by
 reading, or a point that is not met. The tests that fail are listed in
 `dv/known_issues.list` and reported as KNOWN by `make test`.
 
-- A write's ownership request is now held while an older read of its ID to
-  its line, or a device read of the line, has no final data (Read ordering
-  point and replay). The hold logic has not been synthesized, so its timing
-  at the full build is not measured. There is no directed test yet of a read
-  that waits in the ordering table's link stage, of a device read whose
-  region changes while it is outstanding, or of the rate of mixed read and
-  write traffic of one ID.
+- A read can wait for a write accepted after it, against the specification
+  (Read ordering point and replay, and the table of requests that meet).
+  `top_read_younger_grant_small` and `_mid` fail on it every time, and
+  `top_sweep_frontier_full` failed on it once with the home's random
+  latencies. An ID reads line X, then writes line Y and then line X. The
+  write of X asks for ownership while the read of X is still at the home,
+  the home grants it and then holds the read by H4 until the bridge writes X
+  back, and that write-back waits in stream order behind the write of Y. So
+  the read completes only after the home answers the write of Y. A fix in
+  the RTL would keep a write's ownership request back while an older read of
+  its line waits for its final data. It is not built.
 - Timing. The mid build meets the aim, with +385.4 ps before placement
   (`make synth-mid`). The full build does not meet the clock: the ordering
   table alone is at -3,972.5 ps with the ABC speed script
