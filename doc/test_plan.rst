@@ -1566,7 +1566,7 @@ the same way.
        retires names a chain successor only when it is that successor's one
        live older write of the list or there is none
        (``iocb_commit_order_checker``)
-     - smtbmc yices, k-induction at depth 3, unbounded
+     - smtbmc bitwuzla, k-induction at depth 3, unbounded
    * - readorder
      - ``iocb_order_table``
      - a read tracker is at its ordering point only when every write of its
@@ -2118,9 +2118,10 @@ steps 0 to 7 in 18 minutes on a loaded machine and was stopped after step 8
 had run for more than 30 minutes, so depth 12 is not reached. The CI task
 of readorder took 1,128 s in a later run on a machine loaded with
 synthesis, layout and other proofs, so its time-out is 30 minutes where the
-other proofs have 7 to 10. The commit order proof took 351 s on the table
-with the two-step unlink and ran past 600 s twice on a loaded machine, so it
-has 30 minutes too.
+other proofs have 7 to 10. On the table with the two-step unlink the commit
+order proof's induction step took 351 to 594 s with yices and ran past
+30 minutes once on a loaded machine, and took 36 s with bitwuzla, so it
+runs on bitwuzla with a 30-minute time-out.
 Before the port, the depth-12 run on the previous table was stopped after
 step 7 had run for 9 minutes, so we expect it to take hours.
 

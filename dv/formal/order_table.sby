@@ -19,7 +19,7 @@ readorder: timeout 1800
 readorder_deep: timeout 14400
 
 [engines]
-order: smtbmc yices
+order: smtbmc bitwuzla
 order_bmc: abc bmc3
 readorder: smtbmc bitwuzla
 readorder_deep: smtbmc bitwuzla
