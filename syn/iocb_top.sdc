@@ -20,8 +20,9 @@ if {[llength $clk_port] > 0} {
 # units are to be assembled under one balanced tree, so that flop is clocked
 # about when this unit's own flops are. The reference follows the unit's tree
 # at WC and at BC alike, and the other flops differ from it by the skew of
-# the tree, which hold repair covers. Before the clock tree is built the
-# arrival is the ideal edge.
+# the tree, which hold repair covers. Skew between the trees of two units is
+# not seen here, so the assembly must keep it small. Before the clock tree is
+# built the arrival is the ideal edge.
 set reference_flops {}
 foreach cell [all_registers -edge_triggered -cells] {
   if {[string match DFF* [get_property $cell ref_name]]} {
