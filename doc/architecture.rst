@@ -1460,21 +1460,27 @@ Layout
 The mid build alone has over 170,000 cells, so we lay the block out unit by
 unit. ``make pnr-<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit
 with the synthesis config and SDC, ``DESIGN_NAME`` set to the unit's module
-and the unit's parameters taken from its row in the Makefile. Every data input
-of a unit has a 600 ps maximum and a 150 ps minimum delay, and every output a
-600 ps maximum and a 50 ps minimum delay, against the 2.222 ns clock. This
-treats each unit edge like a chip port, which is stricter than most paths
-between units and looser than a few. The address map has no clock port and is
-timed from a virtual clock of the same period. Reset is timed in layout with
-600 ps and 50 ps. The corners are WC (slow) and BC (fast). A register-file
-macro is placed inside the unit that owns its RAM, with a halo of 2 um.
+and the unit's parameters taken from its row in the Makefile. Every port delay of a unit is taken from the clock arrival at one flop of
+the unit, the first flop by name (``set_input_delay -reference_pin`` and
+``set_output_delay -reference_pin``), with 600 ps maximum and 50 ps minimum
+for inputs, reset and outputs alike. A unit input is launched, and an output
+captured, by a flop of another unit behind its own clock tree, and the units
+are to be assembled under one balanced tree, so that flop is clocked about
+when the reference flop is. The 50 ps minimum is the clock-to-output time of
+the launching flop, a little under that of the library's flops at BC. Before
+the clock tree is built the reference arrival is the ideal edge, so the
+synthesis reports are unchanged by this. This treats each unit edge like a
+chip port, which is stricter than most paths between units and looser than
+a few. The address map has no clock port and is timed from a virtual clock
+of the same period. The corners are WC (slow) and BC (fast). A
+register-file macro is placed inside the unit that owns its RAM, with a halo
+of 2 um.
 
-The minimum input delay is the larger one because of the clock tree. After
-clock tree synthesis a port's minimum input delay is still taken from the
-ideal clock edge, while the capturing flops see their tree's insertion delay.
-A unit input comes from a flop of another unit, and the 150 ps are meant to
-cover that launching unit's tree as well as its clock-to-output time. With 50 ps, hold repair at the clock tree step ran out of buffers on the
-front end and the fabric port (table below).
+Skew between the trees of two units is not seen by a unit run, so the
+assembly must keep it small. Earlier runs took the minimum input delay from
+the ideal edge, first 50 ps and then 150 ps, and hold repair at the clock
+tree step ran out of buffers on the front end and on the write tracker (see
+Hold at the clock tree step).
 
 ``syn/pnr_report.sh`` reads the flow's reports and metrics and writes
 ``build/pnr/<unit>/report.txt``. A run passes when the route step's own check
@@ -1492,9 +1498,8 @@ the largest build at which each unit stays under the 60,000 cells we allow a
 run (about 18 GB on ASAP7). The ordering table, the largest unit, has 39,637
 cells at the mid build and 462,583 at the full build, and the read tracker,
 reorder unit and write tracker each have over 150,000 cells at the full
-build. Some smaller units of the full build would fit a run, but the full
-build misses the clock by 4.9 ns before placement, and none of its units has
-been laid out.
+build. Some smaller units of the full build would fit a run, but none of its
+units has been laid out.
 
 The reorder unit and the write tracker were also run at the small build (64-bit
 data, 8 write and 8 read trackers), to find out whether the 150 ps budget
@@ -1516,27 +1521,25 @@ only by the unit budgets of the SDC.
 Hold at the clock tree step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 150 ps budget is enough for the fabric port and the reorder unit. The
-reorder unit at the small build had 24 hold endpoints after the tree was
-built, worst -42.2 ps, and the repair fixed them with 3 buffers. The fabric
-port had 1,512, worst -96.8 ps, and the repair fixed them with 1,928 buffers
-(6.9% of its area), where it had stopped at its buffer limit with the 50 ps
-budget.
+With the minimum input delay taken from the ideal edge, no single figure
+fitted every unit. At 150 ps the reorder unit at the small build had 24 hold
+endpoints after the tree was built and the fabric port 1,512, which the
+repair fixed with 3 and 1,928 buffers. The write tracker at the small build
+has a tree of up to six buffer levels with 244 to 493 ps of insertion delay
+at WC, and 2,643 endpoints fed from its ports violated hold, down to -314.9
+ps from ``rst_n``. The repair stopped at its buffer limit at -205.8 ps.
 
-It is not enough for the write tracker. At the small build its tree drives
-5,095 flops and 17 register-file macros through up to six buffer levels, and
-the flops and macros see 244 to 493 ps of insertion delay at WC. After the
-tree was built, 2,643 endpoints violated hold, every one of them fed from an
-input port, worst -314.9 ps on a flop fed from ``rst_n`` (still budgeted 50
-ps) and -298.7 ps on a macro's write data. The repair inserted 6,700 buffers
-and stopped at its buffer limit at -205.8 ps. The budget assumes that a unit's
-inputs are launched behind a tree like its own, and the write tracker's
-insertion delay is about three times the budget. The run with the 50 ps
-budget had failed the same way (2,638 endpoints). Either the minimum input
-delay must follow the insertion delay of the capturing unit's own tree, for
-example from the unit's row in the Makefile, or the units must be assembled
-under one balanced tree, which the unit runs do not model. We have not
-changed the SDC for this.
+With the delays taken from a flop of the unit, the launch follows the unit's
+own tree at both corners. The front end, fabric port, reorder unit and error
+unit then had no hold violation at the clock tree step. The read tracker at
+the mid build repaired 391 endpoints with 644 buffers. The write tracker at
+the mid build repaired 1,170 endpoints with 3,410 buffers (2.6% of its
+area), all on the write data pins of its register-file macros, whose library
+hold time is 50 ps. After global routing one such pin was still at -4.2 ps at
+BC, where the macro clock has a 277 ps slew. A first try that set a minimum
+input delay per unit from the WC insertion delay of its own tree was
+dropped, because at BC it left the input hold check loose by about half the
+tree.
 
 Run time
 ~~~~~~~~
@@ -1568,152 +1571,142 @@ padding in global placement only, one clock buffer could not be placed at the
 clock tree step. Without padding both steps passed. ``syn/config.mk``
 therefore pads every unit except the write tracker and the read tracker,
 which hold the macros of the small build. The reorder unit has one macro at
-the mid build, and no padded unit with a macro has been laid out. Whether a
-unit of 20,000 to 40,000 cells routes in reasonable time is still open,
-because the write tracker trial stopped at the clock tree.
+the mid build and passed with the padding. The reorder unit (21,484 cells)
+routed in 55 minutes in all at the mid build. The write and read trackers at
+the mid build were stopped in their first detailed routing pass, the write
+tracker when its router had reached 11.8 GB, so whether a unit of 30,000 to
+40,000 cells routes in reasonable time is still open.
 
 Results
 ~~~~~~~
 
-.. list-table:: Layout of each unit, ASAP7, 2.222 ns clock
+.. list-table:: Layout of each unit at the mid build, ASAP7, 2.222 ns clock
    :header-rows: 1
 
    * - Unit
-     - Build and size
-     - RTL
-     - Cells (synthesis)
-     - Cells (layout)
+     - Size
+     - RTL and SDC
+     - Cells
      - Area (um\ :sup:`2`)
      - Macros
-     - Worst setup slack, WC (ps)
-     - Worst hold slack, BC (ps)
+     - Worst setup slack, WC
+     - Worst hold slack, BC
      - DRC
      - Run time
      - Target
    * - maintenance and atomics
-     - mid, 40%
-     - earlier, 50 ps budget
-     - 2,850
-     - 3,095
-     - 415.8
+     - 40%, padding
+     - 22c6362, RTL before the device queue copies
+     - 2,865
+     - 410.5
      - 0
-     - +1,215.7
-     - +10.1 (WC)
+     - +1,131.5 ps
+     - +32.8 ps (WC)
      - 0
-     - 26 min
+     - 14 min
      - ``make pnr-maint_atomic``
    * - APB registers
-     - mid, 40%
-     - earlier, 50 ps budget
-     - 4,794
-     - 5,917
-     - 722.1
+     - 40%, padding
+     - 22c6362
+     - 5,913
+     - 723.1
      - 0
-     - +540.5
-     - +10.3 (WC)
+     - +566.6 ps
+     - +51.7 ps
      - 0
-     - 60 min
+     - 22 min
      - ``make pnr-apb_regs``
    * - address map
-     - mid, 40%, padding
-     - 45de86b
-     - 4,111
+     - 40%, padding
+     - 22c6362
      - 4,922
      - 503.8
      - 0
-     - +171.4
-     - +247.0
+     - +171.4 ps
+     - +147.0 ps
      - 0
-     - 16 min
+     - 8 min
      - ``make pnr-addr_map``
    * - snoop engine
-     - mid, 20%
-     - earlier, 50 ps budget
-     - 5,028
-     - 7,601
-     - 894.9
+     - 20%, padding
+     - 22c6362
+     - 7,577
+     - 894.4
      - 0
-     - +408.4
-     - +10.2 (WC)
+     - +381.4 ps
+     - +47.7 ps
      - 0
-     - 62 min
+     - 19 min
      - ``make pnr-snoop_engine``
    * - error unit
-     - mid, 10%
-     - earlier, 50 ps budget, 3,563 pins
-     - 9,626
-     - stopped in its first detailed routing pass (3,052 violations) after about 80 min
-     -
-     -
-     -
-     -
-     -
-     -
+     - 40%, padding
+     - 22c6362
+     - 3,726
+     - 462.0
+     - 0
+     - +945.1 ps
+     - +47.4 ps
+     - 0
+     - 8 min
      - ``make pnr-error_unit``
    * - fabric port
-     - mid, 20%
-     - 5839703
-     - 12,198
-     - in detailed routing when this release was made (clock tree hold repaired with 1,928 buffers, 4,174 violations after the first routing pass)
-     -
-     -
-     -
-     -
-     -
-     -
+     - 20%, padding
+     - adcc1ef, outputs on the ideal edge
+     - 15,705
+     - 2,057.3
+     - 0
+     - +503.1 ps
+     - +47.8 ps
+     - 0
+     - 54 min
      - ``make pnr-fabric_port``
    * - front end
-     - mid, 40%
-     - earlier, 50 ps budget
-     - 14,119
-     - fails at the clock tree, hold repair at its buffer limit at -66.7 ps
-     -
-     -
-     -
-     -
-     -
-     -
+     - 40%, padding
+     - adcc1ef, outputs on the ideal edge
+     - 15,062
+     - 1,934.7
+     - 0
+     - +51.3 ps
+     - +48.2 ps
+     - 0
+     - 58 min
      - ``make pnr-axi_front``
    * - reorder unit
-     - mid, 40%, padding
-     - a54ff43, earlier RTL
-     - 21,450
-     - in detailed routing when this release was made (1,098 hold endpoints repaired at the clock tree step)
-     -
-     -
-     -
-     -
-     -
-     -
+     - 40%, padding
+     - 22c6362
+     - 21,484
+     - 3,173.1
+     - 1
+     - +588.0 ps
+     - +16.1 ps
+     - 0
+     - 55 min
      - ``make pnr-resp_rob``
-   * - read tracker
-     - mid, 40%
-     - -
-     - 22,687
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-read_tracker``
    * - write tracker
-     - mid, 40%
-     - -
-     - 35,311
-     - not run
+     - 40%
+     - 22c6362 with the tracker RTL of 8dcd7d7
+     - stopped in its first detailed routing pass (2,900 violations at 30%) when its router reached 11.8 GB; after global routing -4.2 ps hold (BC) on a macro's write data and +277.6 ps setup
      -
-     -
+     - 17
      -
      -
      -
      -
      - ``make pnr-write_tracker``
+   * - read tracker
+     - 40%
+     - 22c6362 with the tracker RTL of 8dcd7d7
+     - stopped in its first detailed routing pass (2,479 violations at 50%) at the time limit of these runs; after global routing +253.2 ps setup and +14.8 ps hold (BC)
+     -
+     - 9
+     -
+     -
+     -
+     -
+     - ``make pnr-read_tracker``
    * - ordering table
-     - mid, 40%
-     - -
-     - 39,637
+     - 40%
+     -
      - not run
      -
      -
@@ -1722,77 +1715,24 @@ Results
      -
      -
      - ``make pnr-order_table``
-   * - reorder unit, trial
-     - small, 40%, no padding
-     - 5839703, earlier RTL
-     - 8,477
-     - 8,720
-     - 1,180.5
-     - 0
-     - +760.0
-     - +33.6 (WC)
-     - 0
-     - 109 min
-     - ``make pnr-resp_rob`` (at 5839703, small row)
-   * - reorder unit, trial
-     - small, 40%, padding
-     - fd38dc0, earlier RTL
-     - 8,477
-     - 8,733
-     - 1,181.2
-     - 0
-     - +759.8
-     - +32.7 (WC)
-     - 0
-     - 40 min
-     - ``make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2``
-   * - write tracker, trial
-     - small, 40%, no padding
-     - fd38dc0, earlier RTL
-     - 28,792
-     - fails at the clock tree, hold repair at its buffer limit at -205.8 ps
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40``
-   * - ordering table, trial
-     - small, 40%
-     - earlier, 50 ps budget
-     - not read
-     - stopped in detailed routing, 5,191 violations after the first pass
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-order_table`` (small row of an earlier Makefile)
 
-Cells (synthesis) are the unit's cells in the hierarchical synthesis of its
-build (``make synth-mid``, ``make synth-small``). Cells (layout) and area are
-the flow's final standard-cell count and area, with the buffers it inserted.
-Run time is the sum of the flow's step times with 2 threads on a shared
-machine. The hold figure is the worst
-hold path over both corners. Where it fell at WC it is marked (WC), and the
-BC hold slack is then no smaller. RTL is the commit the run was made on.
-"Earlier, 50 ps budget" marks a run made before this release's last RTL
-changes and with the old 50 ps minimum input delay, whose commit was not
-recorded. "Earlier RTL" marks a run of a unit whose RTL changed after it, as
-the reorder unit's R start pick did in commit 653ea82. The address map run of the previous release's flow (4,906 cells,
-+193.7 ps, 40 minutes with 3 threads) is replaced by the run above on the
-same RTL, which took 16 minutes with the padding. The maintenance run peaked at
-2.7 GB and the APB registers at 2.4 GB.
+Cells and area are the flow's final standard-cell count and area, with the
+buffers it inserted. Run time is the sum of the flow's step times with 2
+threads on a machine shared with synthesis, tests and other runs. The hold
+figure is the worst hold path over both corners, marked (WC) where it fell
+at WC. RTL and SDC name the commit of the run. The fabric port and front end
+ran with the SDC step before the present one, whose outputs were timed from
+the ideal edge, and OpenSTA on their routed layouts under the present SDC
+gives +571.3 and +232.7 ps of setup with the same worst hold. The
+maintenance unit gained its kept device queue copies after its run. The
+tracker runs used the tracker RTL of this release on the SDC of 22c6362.
 
 The pins of a unit must fit along its die edge, about ten per micron, so the
 snoop engine (2,224 pins) and fabric port (3,537) are laid out at 20%
-utilization and the error unit (3,563) at 10%. At 40% the snoop engine's pin
-placement failed. The error unit run had the earlier error unit, which took
-the line, ID and tag vectors of every tracker. The present unit has 610 port
-bits at the mid build (Yosys ``stat`` after elaboration), and it has not been
-laid out again. On the RTL of fd38dc0 the write tracker had 3,482 pins at the
+utilization. At 40% the snoop engine's pin placement failed. The error unit
+once took the line, ID and tag vectors of every tracker (3,563 pins) and did
+not route at 10%. It has 610 port bits at the mid build since its reports
+carry their own fields, and it passed at 40%. On the RTL of fd38dc0 the write tracker had 3,482 pins at the
 mid build, the read tracker 2,758, the ordering table 2,456 and the reorder
 unit 527, which fit at 40%.
 

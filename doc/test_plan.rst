@@ -454,7 +454,8 @@ Tests
        24), without waiting for the grant of Y. The write of X must ask for
        ownership after the last READ_DATA of X, X must come back as it was
        before the write, and both B of ID 3 must follow the release of Y
-       within 40 cycles each.
+       within 40 cycles each. The ownership hold is not built, so both
+       builds are listed as known issues.
    * - device read across a region change
      - top_hold_device_region_small, _mid
      - region 7 makes eight pages device. A device read of ID 4 to line X is
@@ -465,7 +466,8 @@ Tests
        must not hang. The device read must send READ_DEVICE twice and end
        with OKAY and the line from before the write. The write of X must ask
        for ownership after the READ_DATA, and the device write must leave
-       after it. Both B of ID 2 must be OKAY.
+       after it. Both B of ID 2 must be OKAY. The ownership hold is not
+       built, so both builds are listed as known issues.
 
 Far atomics
 -----------

@@ -225,33 +225,34 @@ build, each with the speed script and every port budgeted 600 ps
 (`make synth-unit-full-<unit>`), are listed with their worst paths in
 `doc/architecture.rst` and summed up under Known issues.
 
-| Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
+| Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL and SDC | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| maintenance and atomics | mid, 40% | earlier, 50 ps budget | 3,095 | 415.8 um2 | 0 | +1,215.7 ps | +10.1 ps (WC) | 0 | 26 min | `make pnr-maint_atomic` |
-| APB registers | mid, 40% | earlier, 50 ps budget | 5,917 | 722.1 um2 | 0 | +540.5 ps | +10.3 ps (WC) | 0 | 60 min | `make pnr-apb_regs` |
-| address map | mid, 40%, padding | 45de86b | 4,922 | 503.8 um2 | 0 | +171.4 ps | +247.0 ps | 0 | 16 min | `make pnr-addr_map` |
-| snoop engine | mid, 20% | earlier, 50 ps budget | 7,601 | 894.9 um2 | 0 | +408.4 ps | +10.2 ps (WC) | 0 | 62 min | `make pnr-snoop_engine` |
-| error unit | mid, 10% | earlier, 50 ps budget, 3,563 pins | stopped in its first detailed routing pass (3,052 violations) after about 80 min |  |  |  |  |  |  | `make pnr-error_unit` |
-| fabric port | mid, 20% | 5839703 | in detailed routing when this release was made (clock tree hold repaired with 1,928 buffers, 4,174 violations after the first routing pass) |  |  |  |  |  |  | `make pnr-fabric_port` |
-| front end | mid, 40% | earlier, 50 ps budget | fails at the clock tree, hold repair at its buffer limit at -66.7 ps |  |  |  |  |  |  | `make pnr-axi_front` |
-| reorder unit | mid, 40%, padding | a54ff43, earlier RTL | in detailed routing when this release was made (1,098 hold endpoints repaired at the clock tree step) |  |  |  |  |  |  | `make pnr-resp_rob` |
-| read tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-read_tracker` |
-| write tracker | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-write_tracker` |
+| maintenance and atomics | mid, 40%, padding | 22c6362, RTL before the device queue copies | 2,865 | 410.5 um2 | 0 | +1,131.5 ps | +32.8 ps (WC) | 0 | 14 min | `make pnr-maint_atomic` |
+| APB registers | mid, 40%, padding | 22c6362 | 5,913 | 723.1 um2 | 0 | +566.6 ps | +51.7 ps | 0 | 22 min | `make pnr-apb_regs` |
+| address map | mid, 40%, padding | 22c6362 | 4,922 | 503.8 um2 | 0 | +171.4 ps | +147.0 ps | 0 | 8 min | `make pnr-addr_map` |
+| snoop engine | mid, 20%, padding | 22c6362 | 7,577 | 894.4 um2 | 0 | +381.4 ps | +47.7 ps | 0 | 19 min | `make pnr-snoop_engine` |
+| error unit | mid, 40%, padding | 22c6362 | 3,726 | 462.0 um2 | 0 | +945.1 ps | +47.4 ps | 0 | 8 min | `make pnr-error_unit` |
+| fabric port | mid, 20%, padding | adcc1ef, outputs on the ideal edge | 15,705 | 2,057.3 um2 | 0 | +503.1 ps | +47.8 ps | 0 | 54 min | `make pnr-fabric_port` |
+| front end | mid, 40%, padding | adcc1ef, outputs on the ideal edge | 15,062 | 1,934.7 um2 | 0 | +51.3 ps | +48.2 ps | 0 | 58 min | `make pnr-axi_front` |
+| reorder unit | mid, 40%, padding | 22c6362 | 21,484 | 3,173.1 um2 | 1 | +588.0 ps | +16.1 ps | 0 | 55 min | `make pnr-resp_rob` |
+| write tracker | mid, 40% | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,900 violations at 30%) when its router reached 11.8 GB; after global routing -4.2 ps hold (BC) on a macro's write data and +277.6 ps setup |  | 17 |  |  |  |  | `make pnr-write_tracker` |
+| read tracker | mid, 40% | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,479 violations at 50%) at the time limit of these runs; after global routing +253.2 ps setup and +14.8 ps hold (BC) |  | 9 |  |  |  |  | `make pnr-read_tracker` |
 | ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
-| reorder unit, trial | small, 40%, no padding | 5839703, earlier RTL | 8,720 | 1,180.5 um2 | 0 | +760.0 ps | +33.6 ps (WC) | 0 | 109 min | `make pnr-resp_rob` (at 5839703, small row) |
-| reorder unit, trial | small, 40%, padding | fd38dc0, earlier RTL | 8,733 | 1,181.2 um2 | 0 | +759.8 ps | +32.7 ps (WC) | 0 | 40 min | `make pnr-resp_rob PNR_UNITS=resp_rob:small:8:8:40 CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=2 CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1 PLACE_DENSITY_LB_ADDON=0.2` |
-| write tracker, trial | small, 40%, no padding | fd38dc0, earlier RTL | fails at the clock tree, hold repair at its buffer limit at -205.8 ps |  |  |  |  |  |  | `make pnr-write_tracker PNR_UNITS=write_tracker:small:8:8:40` |
-| ordering table, trial | small, 40% | earlier, 50 ps budget | stopped in detailed routing, 5,191 violations after the first pass |  |  |  |  |  |  | `make pnr-order_table` (small row of an earlier Makefile) |
 
-The worst hold slack is the worst hold path over both corners, marked (WC)
-where it fell at WC, so the BC hold slack is no smaller. Run times are the
-sums of the flow's step times with two threads on a machine shared with other
-jobs. RTL is the commit a run was made on. A run marked earlier was made
-before this release's last RTL changes and with the old 50 ps minimum input
-delay, and its commit was not recorded. The reorder unit's R start pick
-changed after its runs (commit 653ea82), so they are runs of earlier RTL. The trials at the small build answer
-questions about the flow and are not the sizes of `make pnr`, as the Layout
-section of the Microarchitecture document explains.
+Every run with figures passed `syn/pnr_report.sh`: every net routed, no
+router DRC violation, and no negative setup or hold slack at WC or BC. The
+worst hold slack is the worst over both corners, marked (WC) where it fell
+at WC. Run times are the sums of the flow's step times with two threads, on
+a machine shared with synthesis, tests and other layout runs. 22c6362 is
+the SDC of this release, in which every port delay is taken from the clock
+arrival at one flop of the unit (see Known issues). The fabric port and the
+front end were laid out with the step before it (adcc1ef), whose outputs
+were still timed from the ideal edge. Timed with OpenSTA on those routed
+layouts under the present SDC, they have +571.3 and +232.7 ps of setup and
+the same worst hold, so they were not run again. The maintenance unit's RTL
+gained its kept device queue copies after its run. The tracker runs were
+made on a merge of the layout commit with the tracker RTL that is in this
+release.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
@@ -277,41 +278,40 @@ reading, or a point that is not met. The tests that fail are listed in
 
 - A read can wait for a write accepted after it, against the specification
   (Read ordering point and replay, and the table of requests that meet).
-  `top_read_younger_grant_small` and `_mid` fail on it every time, and
-  `top_sweep_frontier_full` failed on it once with the home's random
-  latencies. An ID reads line X, then writes line Y and then line X. The
-  write of X asks for ownership while the read of X is still at the home,
-  the home grants it and then holds the read by H4 until the bridge writes X
-  back, and that write-back waits in stream order behind the write of Y. So
-  the read completes only after the home answers the write of Y. A fix in
-  the RTL would keep a write's ownership request back while an older read of
-  its line waits for its final data. It is not built.
-- Timing. The mid build meets the aim, with +385.4 ps before placement
-  (`make synth-mid`). The full build does not meet the clock: the ordering
-  table alone is at -3,972.5 ps with the ABC speed script
-  (`make synth-unit-full-order_table`). The registered allocation pipeline
-  of this release takes the table search out of the readies, registers the
-  keys, the frontier, the unlink and the free index where they enter the
-  table, and moves an atomic's read allocation to the link stage. The
-  worst path left runs from the registered unlink (`unlink_onehot_reg`)
-  through the row reduction that finds the leaving write's predecessor and
-  the link stage's step past the pending unlink, and then unbuffered into
-  every write entry, where one AO21 gate driving 128 entries takes 3.6 ns.
-  That value is a broadcast that does not start at a register. Registering
-  the leaving row's fields one cycle after the retire, before they reach the
-  rows, is the next step and was not done. The table's read link stage also
-  misses its 600 ps output budget on `rt_alloc_order_point` (-484.7 ps), and
-  its worst path inside is +52.4 ps. The other units meet the clock alone at
-  the full build (`make synth-unit-full-<unit>`): front end +363.7 ps,
-  maintenance unit +1,103.0 ps, fabric port +589.4 ps, snoop engine +339.2
-  ps, address map +402.0 ps, APB registers +635.0 ps, error unit +1,048.5
-  ps, reorder unit +394.7 ps, and the write tracker +104.8 ps, short of the
-  aim, from `wt_may_commit` at its 600 ps input budget through the commit
-  pick. The read tracker alone misses by 88.8 ps, because the line of the
-  bridge's own commit (`commit_line_reg`) is compared in every one of its
-  256 entries from one register; it needs a copy per group. The
-  whole full build (`make synth-full`) was not run on this RTL, so its last
-  figure, -4,907.4 ps, is that of the previous release.
+  An ID reads line X, then writes line Y and then line X. The write of X
+  asks for ownership while the read of X is still at the home, the home
+  grants it and then holds the read by H4 until the bridge writes X back,
+  and that write-back waits in stream order behind the write of Y. So the
+  read completes only after the home answers the write of Y. The
+  `top_read_younger_grant_*` and `top_hold_*` tests and every
+  `top_younger_*` test but `_write_rate` and `_reset` fail on it, and
+  `top_sweep_frontier_full` failed on it once.
+  A fix that keeps a write's ownership request back while an older read of
+  its ID and line has no final data was built and taken out again before
+  this release. To have the older reads reach the ordering table first it
+  let a write burst wait at the AW head for older read bursts of its ID,
+  which deadlocked a store-and-forward master whose read burst has more
+  lines than there are free read trackers (`top_periph_store_forward_*`).
+  Without that wait, `top_litmus_share_*` and `top_case_p6_*` still failed
+  with the hold, and the cause was not found in time. A posted write must
+  never wait for a read at the AW head, so a rework has to hold the
+  ownership request rather than the AW.
+- Timing. Every unit meets the clock alone at the full build with the ABC
+  speed script (`make synth-unit-full-<unit>`, every port budgeted 600 ps).
+  The ordering table is at +276.2 ps, from -3,972.5 ps: the unlink of a
+  retired write now takes two steps, with the leaving row's fields
+  registered per group of 16 rows, each group steps the link answer from
+  its own copies, and `rt_alloc_order_point` leaves registers. The read
+  tracker is at +131.6 ps with the own-commit and ATOMIC lines copied per
+  group of 16 entries, the write tracker at +336.6 ps with its commit picker
+  run twice, and the maintenance unit at +1,065.8 ps. The others are
+  unchanged: front end +363.7, fabric port +589.4, snoop engine +339.2,
+  address map +402.0, APB registers +635.0, error unit +1,048.5 and reorder
+  unit +394.7 ps. The ordering table and the read tracker stay below the
+  333 ps aim. The read tracker's worst path takes the device turn
+  (`dev_go_index`) through an entry's request, the request picker and its
+  encoder, and a per-group copy of the device turn would change the ports
+  with the maintenance unit, which was not tried. WHOLE_BUILD_FIGURES
   - The kept unit boundaries cost slack on paths between units, because ABC
     maps each kept module without the timing of its inputs. A flat run of an
     earlier mid RTL had 844 ps more worst slack than the hierarchical one,
@@ -321,46 +321,67 @@ reading, or a point that is not met. The tests that fail are listed in
     speed run was still in ABC after 53 minutes. The mid and small builds use
     the speed script, and so does a unit synthesized alone at any build
     (`make synth-unit-<build>-<unit>`).
-  - Yosys merges flops with the same inputs inside one module, so most
-    per-group copies of a register are merged back into one in synthesis.
-    In the full ordering table alone, 21 of the 96 bits of the eight
-    read frontier copies remain in the netlist. The copies need a keep
-    attribute or a module of their own per group, which was not done, and
-    the other copied registers were not counted.
-- Layout, so there is no release 1.0. Of the units at their size in `make
-  pnr`, only the address map has been laid out clean on this release's RTL
-  with the present config and SDC. The maintenance unit, the APB registers
-  and the snoop engine passed in earlier runs with the 50 ps input budget, and
-  the maintenance unit's RTL has changed since. With the 150 ps input budget
-  the fabric port passed the clock tree step, and its run and the reorder
-  unit's run at the mid build were still in detailed routing when these
-  figures were taken. The front end has not been rerun with the 150 ps input
-  budget. The error unit, laid out at 10% utilization for its 3,563 pins, was
-  stopped in its first detailed routing pass. It has 610 pins since the last
-  RTL changes, and its row is now at 40%, but it has not been run again. The
-  read tracker, ordering table and write tracker have not been run at the mid
-  build.
-  - The 150 ps minimum input delay clears hold repair at the clock tree step
-    on the fabric port and the reorder unit, but not on the write tracker. At
-    the small build its tree gives the flops and macros 244 to 493 ps of
-    insertion delay, so 2,643 endpoints fed from its ports violate hold, down
-    to -314.9 ps from `rst_n`, and the repair stops at its buffer limit at
-    -205.8 ps. One minimum input delay for every unit cannot follow each
-    unit's own tree, and the SDC has not been changed for this.
-  - Detailed routing sets the run time. The reorder unit at the small build
-    (8,124 cells) took 28 minutes for its first routing pass, which left 1,482
-    violations, 1,153 of them on M2, and 109 minutes in all. Padding the cells
-    cut its pin access from 15 CPU minutes to 1 and its routing from 59 to 43
-    CPU minutes, with as many violations, and is now set for every unit
-    without macros. On the write tracker the padding failed placement, so the
-    units with macros are not padded. Whether a unit of 20,000 to 40,000 cells
-    routes in reasonable time with settings in `syn/config.mk` alone is still
-    open, because the write tracker trial stopped at the clock tree.
+  - Every per-group copy of a broadcast is an instance of `iocb_copy_reg`,
+    which keeps its boundary, because Yosys merged plain copies inside one
+    module back into one register. The netlists of the units alone keep all
+    148 copy instances of the ordering table (3,788 flops), 16 groups of 174
+    flops in the read tracker, 8 groups of 25 in the write tracker and 24
+    groups of 17 in the maintenance unit.
+- Layout, so there is no release 1.0. Eight of the eleven units pass `make
+  pnr-<unit>` at the mid build: the maintenance unit (on RTL before its last
+  change), APB registers, address map, snoop engine, error unit, fabric
+  port, front end and reorder unit. The write and read trackers passed the
+  clock tree step and global routing and were stopped in their first
+  detailed routing pass, the write tracker when its router reached 11.8 GB
+  of the machine's 24 GB, the read tracker at the end of the time given to
+  the runs. The ordering table, 42,000 cells at the mid build, has not been
+  laid out. These are the second attempts of the units that had failed, so
+  the misses are listed here with their best figures, those of the table.
+  - Hold at the clock tree step is fixed in the SDC. The earlier minimum
+    input delay of 150 ps from the ideal edge did not follow a unit's own
+    clock tree, and hold repair ran out of buffers on the front end and the
+    write tracker. Every port delay is now taken from the clock arrival at
+    one flop of the unit (`set_input_delay -reference_pin`, the first flop
+    by name), with 600 ps maximum and 50 ps minimum, for inputs, reset and
+    outputs alike. That arrival follows the unit's tree at WC and at BC.
+    No unit without macros then needed hold repair at the clock tree step,
+    and the fabric port, which took 1,928 hold buffers there before, took
+    none. The read tracker repaired 391 endpoints there with 644 buffers. Skew between the trees of
+    two units is not seen this way and must be kept small by the assembly.
+  - On the write tracker, hold repair after the clock tree step added 3,410
+    buffers to the write data pins of its register-file macros, whose
+    library hold time is 50 ps, and after global routing one such pin was
+    still at -4.2 ps at BC, where the macro clock has a 277 ps slew.
+  - Detailed routing sets the run time, 48 of the front end's 58 minutes.
+    A tracker or the ordering table at the mid build needs several hours and
+    10 GB or more, which was not available beside the other runs.
   - The top is not laid out. Its only logic, one assignment, and the wiring
     between the units would be placed by an assembly of the laid-out units as
     blocks, which has not been tried.
   - The flow warns that the BC Liberty files lack the XOR, XNOR and half adder
     timing groups, and how OpenSTA times those arcs at BC was not checked.
+- Mixed read and write traffic of one ID runs below line rate on R. With
+  AR and AW bursts of one ID alternating, the full build moves 98% of the W
+  bus but 74 to 75% of the R bus (`top_mixed_one_id_*`), because a read is
+  not allocated while an earlier write burst of its ID still has lines to
+  allocate, so each read burst starts its memory latency late. With relaxed
+  writes the full build's R falls to 55 to 61% (`top_mixed_relaxed_*_full`):
+  the data-out channel is nearly full of write-backs, some granted relaxed
+  writes wait over 300 cycles for theirs while the median is 99, and the
+  reads of their list wait for them at their ordering point. With reads and
+  writes on two IDs both buses run at 98 to 100% (`top_mixed_two_ids_*`).
+  The requirements give no figure for mixed traffic. These tests fail below
+  90% on either bus and are listed as known issues.
+- Test checks looser than the specification. The scoreboard accepts for a
+  read any write accepted before its first R beat, where the specification
+  bounds it by the arrival of the read's final data or its ordering point,
+  and the reference model accepts a snoop release up to four cycles after
+  the older commit, where the specification allows none once the write may
+  commit. The tests of those cases (`top_younger_*`, `top_chain_snoop_*`)
+  check the exact rule themselves, and the others were not tightened. The
+  leave stage case in which a new write is linked behind a row whose
+  successor leaves in the same cycle has no directed test, and is covered
+  by the commit order proof.
 - `iocb_top.v` (1,395 lines) is not split, because it holds only the wiring
   of the eleven units. Several other files have 580 to 850 lines, but by a
   rough count that leaves out port lists, declarations and port connections
