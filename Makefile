@@ -299,7 +299,7 @@ gate-reset: gate-netlist
 # Columns: unit, build, write trackers, read trackers, core utilization in
 # percent. Every unit is laid out at the mid build, the largest build at
 # which each unit stays under the 60,000 cells we allow a run (the ordering
-# table has 39,637 cells at the mid build and 462,583 at the full build).
+# table has 44,330 cells at the mid build and 532,098 at the full build).
 # The pins must fit along the die edge, about ten per micron, so the snoop
 # engine (2,224 pins) and fabric port (3,537) are laid out at lower
 # utilization than 40%. The error unit has 610 pins since it lost the

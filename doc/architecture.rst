@@ -759,7 +759,8 @@ mapping the R list after 53 minutes, and that run was stopped, so there are
 no full figures with the speed script.
 
 We aim for 333 ps of setup slack (15% of the cycle) at this step, because
-wires and clock skew are not modelled yet. The RTL of this release gives:
+wires and clock skew are not modelled yet. The RTL of this release (commit
+a6fbe42) gives:
 
 .. list-table:: Synthesis of this release, units kept, ASAP7 slow corner, 2.222 ns
    :header-rows: 1
@@ -773,32 +774,26 @@ wires and clock skew are not modelled yet. The RTL of this release gives:
      - Wall time
      - Measured by
    * - mid, speed script
-     - 171,836
-     - 28,849
+     - 177,884
+     - 30,098
      - 27 x 64x64
-     - +225.9 ps
-     - 11 min
+     - +425.8 ps
+     - 12 min
      - ``make synth-mid``
    * - full, area script
-     - 1,206,377
-     - 158,858
+     - 1,305,589
+     - 173,525
      - 37 x 128x64
-     - -4,907.4 ps
-     - 58 min
+     - +328.3 ps
+     - 35 min
      - ``make synth-full``
 
-The mid build's worst path runs from the ordering table's read link register
-(``read_link_ido_reg``) into a read tracker's ready flag. At the full
-build the worst path, -4,907.4 ps, starts at the AR splitter's line count
-(``lines_left_reg``), runs through the ordering table's decision to take the
-line and ends in the line ageing of a write entry. The same decision, on its
-way back as the line ready, gives the front end -4,022.5 ps at its stamp
-register. Both pass through the compare of a new line against the 128 write
-and 256 read rows in the cycle it is offered, which the unit-alone runs
-cannot see because their ports carry fixed budgets. The next
-table gives runs made on the RTL before the timing changes of this release,
-while the flow was being set up. The unit tables after it come from the mid
-run of this release.
+The mid build's worst path runs from the AW address port through the AW
+splitter's line count. The full build's is described after its unit table.
+Both runs were made at the same time on a machine shared with a test run,
+and the full build peaked at 4.5 GB. The next table gives runs made on the
+RTL before the timing changes, while the flow was being set up, and the unit
+tables after it come from the runs of this release.
 
 .. list-table:: Synthesis of the RTL before the timing changes, ASAP7 slow corner, 2.222 ns
    :header-rows: 1
@@ -897,116 +892,88 @@ load average of about 30 on 8 cores, so the wall times vary by a factor of
 three between runs of similar work. The CPU time of the Yosys step is given
 in brackets.
 
-.. list-table:: Cells, flops and macros by unit, mid build (``make synth-mid``)
+.. list-table:: Cells, flops, macros and worst path of each unit, mid build (``make synth-mid``)
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 16 10 9 7 44 14
 
    * - Unit
      - Cells
      - Flops
      - Macros
-     - Area (um\ :sup:`2`)
-   * - ``u_addr_map``
-     - 4,111
-     - 0
-     - 0
-     - 459
-   * - ``u_apb_regs``
-     - 4,794
-     - 727
-     - 0
-     - 643
-   * - ``u_axi_front``
-     - 14,119
-     - 1,959
-     - 0
-     - 1,883
-   * - ``u_error_unit``
-     - 9,626
-     - 427
-     - 0
-     - 966
-   * - ``u_fabric_port``
-     - 12,198
-     - 2,429
-     - 0
-     - 1,812
-   * - ``u_maint_atomic``
-     - 2,850
-     - 499
-     - 0
-     - 400
-   * - ``u_order_table``
-     - 39,637
-     - 3,333
-     - 0
-     - 5,004
-   * - ``u_read_tracker``
-     - 22,687
-     - 2,894
-     - 9
-     - 5,128
-   * - ``u_resp_rob``
-     - 21,450
-     - 3,237
-     - 1
-     - 3,132
-   * - ``u_snoop_engine``
-     - 5,028
-     - 406
-     - 0
-     - 720
-   * - ``u_write_tracker``
-     - 35,311
-     - 5,739
-     - 17
-     - 8,697
+     - Worst path (start to end)
+     - Slack (ps)
    * - top level glue
      - 25
      - 11
      - 0
-     - 5
-
-.. list-table:: Worst path of each unit, mid build (``make synth-mid``)
-   :header-rows: 1
-   :widths: 20 60 20
-
-   * - Unit
-     - Worst path (start to end)
-     - Slack (ps)
-   * - ``u_apb_regs``
-     - ``s_apb_paddr[4]`` to ``u_apb_regs/prdata_reg[3]``
-     - +1150.4
-   * - ``u_axi_front``
-     - ``s_axi_awaddr[31]`` to ``u_axi_front/u_aw_split/device_wait_reg``
-     - +506.6
-   * - ``u_error_unit``
-     - ``s_apb_psel`` to ``u_error_unit/log_addr_reg[10]``
-     - +1054.5
-   * - ``u_fabric_port``
-     - ``s_fab_rsp_txn[1]`` to ``u_fabric_port/u_dispatch/err_count_reg[2]``
-     - +781.8
-   * - ``u_maint_atomic``
-     - ``u_order_table/unlink_onehot_reg[3]`` to a maintenance queue flop
-     - +749.4
-   * - ``u_order_table``
-     - ``u_axi_front/u_ar_split/lines_left_reg[2]`` to ``u_order_table/g_write_entry[0].u_entry/pred_aged_reg[1]``
-     - +248.7
-   * - ``u_read_tracker``
-     - ``u_order_table/read_link_ido_reg`` to ``u_read_tracker/g_tracker[22].u_entry/ready_reg``
-     - +225.9
-   * - ``u_resp_rob``
-     - ``u_resp_rob.u_rlist/picked_tracker_reg[0]`` to ``u_resp_rob.u_rlist/above_last_reg[3]``
-     - +1046.4
-   * - ``u_snoop_engine``
-     - ``u_order_table/unlink_onehot_reg[3]`` to ``u_snoop_engine/queue_entry_reg[7][10]``
-     - +573.7
-   * - ``u_write_tracker``
-     - ``u_order_table/unlink_onehot_reg[3]`` to ``u_write_tracker/u_report/u_poison_out_count.group_count_reg[1]``
-     - +536.2
-   * - ``ports``
      - ``s_axi_awuser[20]`` to ``s_axi_awready``
-     - +836.9
+     - +808.5
+   * - ``u_addr_map``
+     - 4,111
+     - 0
+     - 0
+     - no flops, ports only
+     -
+   * - ``u_apb_regs``
+     - 4,794
+     - 727
+     - 0
+     - ``s_apb_paddr[4]`` to ``u_apb_regs/prdata_reg[3]``
+     - +1,150.4
+   * - ``u_axi_front``
+     - 14,061
+     - 1,959
+     - 0
+     - ``s_axi_awaddr[31]`` to ``u_axi_front/u_aw_split/lines_left_reg[1]``
+     - +425.8
+   * - ``u_error_unit``
+     - 3,034
+     - 427
+     - 0
+     - ``s_apb_psel`` to ``u_error_unit/log_addr_reg[0]``
+     - +1,054.5
+   * - ``u_fabric_port``
+     - 12,214
+     - 2,429
+     - 0
+     - ``m_fab_link_ack`` to ``u_fabric_port/u_dispatch/err_count_reg[1]``
+     - +746.4
+   * - ``u_maint_atomic``
+     - 2,929
+     - 526
+     - 0
+     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_maint_atomic/wt_go_index_reg[1]``
+     - +910.2
+   * - ``u_order_table``
+     - 44,330
+     - 4,023
+     - 0
+     - ``u_order_table/g_write_entry[1].u_entry/live_reg`` to ``u_order_table/g_write_entry[0].u_entry/pred_aged_reg[0]``
+     - +547.7
+   * - ``u_read_tracker``
+     - 27,966
+     - 3,946
+     - 9
+     - ``m_fab_link_ack`` to ``u_read_tracker/g_tracker[29].u_entry/ready_reg``
+     - +974.8
+   * - ``u_resp_rob``
+     - 21,568
+     - 3,237
+     - 1
+     - ``u_resp_rob.u_rlist/picked_tracker_reg[0]`` to ``u_resp_rob.u_rlist/above_last_reg[31]``
+     - +1,060.0
+   * - ``u_snoop_engine``
+     - 5,028
+     - 406
+     - 0
+     - ``u_fabric_port/u_credits/dat_count_reg[2]`` to ``u_snoop_engine/queue_entry_reg[7][10]``
+     - +771.3
+   * - ``u_write_tracker``
+     - 37,824
+     - 6,201
+     - 17
+     - ``u_write_tracker/u_commit/continuation_valid_reg`` to ``u_write_tracker/u_commit/pick_index_reg[2]``
+     - +992.2
 
 .. list-table:: Cells, flops, macros and worst path of each unit, full build (``make synth-full``)
    :header-rows: 1
@@ -1018,8 +985,14 @@ in brackets.
      - Macros
      - Worst path (start to end)
      - Slack (ps)
+   * - top level glue
+     - 39
+     - 17
+     - 0
+     - ``s_axi_awuser[23]`` to ``s_axi_awready``
+     - +904.2
    * - ``u_addr_map``
-     - 5,653
+     - 5,564
      - 0
      - 0
      - no flops, ports only
@@ -1031,97 +1004,74 @@ in brackets.
      - ``s_apb_paddr[10]`` to ``u_apb_regs/prdata_reg[15]``
      - +950.8
    * - ``u_axi_front``
-     - 28,188
+     - 28,125
      - 4,083
      - 0
-     - ``u_ar_split/lines_left_reg[4]`` to ``u_ar_split/line_stamp_reg[5]``
-     - -4,022.5
+     - ``s_axi_awaddr[35]`` to ``u_axi_front/u_aw_split/resp_reg[1]``
+     - +654.1
    * - ``u_error_unit``
-     - 55,854
+     - 3,788
      - 461
      - 0
-     - ``s_apb_psel`` to ``u_error_unit/log_addr_reg[41]``
+     - ``s_apb_psel`` to ``u_error_unit/log_addr_reg[44]``
      - +1,030.5
    * - ``u_fabric_port``
-     - 44,977
+     - 44,602
      - 6,469
      - 0
-     - ``s_fab_rsp_txn[0]`` to ``u_dispatch/err_count_reg[1]``
-     - +716.3
+     - ``s_fab_rsp_txn[1]`` to ``u_fabric_port/u_dispatch/err_count_reg[2]``
+     - +771.8
    * - ``u_maint_atomic``
-     - 26,789
-     - 4,605
+     - 34,232
+     - 5,004
      - 0
-     - ``u_order_table/unlink_onehot_reg[17]`` to ``u_maint_atomic/wt_go_index_reg[0]``
-     - -1,276.3
+     - ``u_write_tracker/device_index_reg[0]`` to ``u_maint_atomic/wt_go_index_reg[0]``
+     - +328.3
    * - ``u_order_table``
-     - 462,583
-     - 29,473
+     - 532,098
+     - 35,086
      - 0
-     - ``u_axi_front/u_ar_split/lines_left_reg[4]`` to ``g_write_entry[0].u_entry/pred_aged_reg[2]``
-     - -4,907.4
+     - ``u_order_table/link_write_valid_reg`` to ``u_order_table/g_write_entry[0].u_entry/pred_stamp_reg[33]``
+     - +523.2
    * - ``u_read_tracker``
-     - 202,406
-     - 22,266
+     - 250,757
+     - 31,427
      - 18
-     - ``u_axi_front/u_aw_split/record_valid_reg`` to ``u_read_tracker/mask_held_data_reg[44]``
-     - -1,677.5
+     - ``m_fab_link_ack`` to ``u_read_tracker/g_tracker[113].u_entry/ready_reg``
+     - +622.9
    * - ``u_resp_rob``
-     - 187,289
+     - 189,458
      - 29,183
      - 2
-     - ``u_rlist/picked_tracker_reg[0]`` to ``u_rlist/above_last_reg[170]``
-     - +326.1
+     - ``u_resp_rob.u_rlist/picked_tracker_reg[3]`` to ``u_resp_rob.u_rlist/picked_tracker_reg[5]``
+     - +593.5
    * - ``u_snoop_engine``
-     - 34,603
+     - 34,568
      - 766
      - 0
-     - ``u_order_table/unlink_onehot_reg[17]`` to ``u_snoop_engine/queue_entry_reg[2][10]``
-     - -1,442.4
+     - ``u_write_tracker/device_index_reg[0]`` to ``u_snoop_engine/queue_entry_reg[2][4]``
+     - +502.7
    * - ``u_write_tracker``
-     - 153,372
-     - 18,281
+     - 177,734
+     - 21,752
      - 17
-     - ``u_fabric_port/u_dispatch/rsp_opcode_reg[1]`` to ``u_report/u_protocol_count/group_count_reg[75]``
-     - -1,747.2
-   * - top level glue
-     - 39
-     - 17
-     - 0
-     - ``s_axi_awuser[23]`` to ``s_axi_awready``
-     - +892.6
+     - ``u_write_tracker/device_index_reg[0]`` to ``u_write_tracker/u_commit/u_held_queue/storage_reg[2][1]``
+     - +389.8
 
-At the full build the ordering table's pending unlink (``unlink_onehot_reg``)
-reaches the maintenance unit and the snoop engine through the corrected
-``wt_may_commit`` and chain outputs, at -1,276.3 and -1,442.4 ps. The error
-counts of the write tracker add 128 report bits per type in one cycle, and
-the read tracker's worst path runs from the AW splitter's record through an
-atomic's allocation into the mask RAM's held data.
+The whole full build meets the clock, and its worst path, +328.3 ps, runs
+from the write tracker's device turn (``device_index_reg``) through the
+commit decision into the maintenance unit's go index, a path between two
+kept units. Every unit's worst path inside the whole build has at least
++389.8 ps but the maintenance unit and the write tracker, which share that
+path. The ordering table's worst path, +523.2 ps, runs from the link stage's
+take into a new row's predecessor stamp.
 
-These tables were measured on the RTL before the registered allocation
-pipeline (see Allocation), before the trackers carried the fields of their
-error reports, and before the write tracker registered the fabric answers and
-its error flags ahead of the counts (see Device order, barriers and errors).
-The error unit then selected the line, ID and tag of every tracker itself,
-which gave it 55,854 cells for 461 flops at the full build.
-
-Two units stay short of the aim at the mid build, though both now have
-positive slack:
-
-* ``u_order_table`` was at -299.8 ps on the unlink path, from the commit
-  choice through ``wt_retire`` and the unlink select over every row into a
-  write entry. A first attempt at unlinking one cycle after ``wt_retire``
-  broke the commit chain, and the ordered write rate of the full build fell
-  to 54% (``make test-top_write_bandwidth_full``). The table now registers
-  ``wt_retire`` and forwards the pending unlink to its outputs (see
-  Allocation), so the path ends at the retire register, and the full build's
-  ordered write rate is 97.6% (``make test-top_write_bandwidth_full``). Its
-  worst path is now +248.7 ps, from the AR splitter into the line ageing of
-  a write entry.
-* ``u_read_tracker`` was at +331.2 ps on the read request pick. Each entry
-  now makes its own send-at-allocation decision, and the worst path, +225.9
-  ps, runs from the ordering table's read link register into an entry's
-  ready flag.
+The tables of the previous release had the full build at -4,907.4 ps, with
+the AR splitter's line count reaching the ordering table's take decision,
+the frontier reaching the stamp compares of every write entry, and the
+pending unlink reaching the maintenance unit and the snoop engine. The
+registered allocation pipeline, the two-step unlink and the per-group
+copies (see Allocation) removed those paths.
 
 The write tracker was also synthesized alone with
 ``make synth-unit-mid-write_tracker`` and ``make synth-unit-full-write_tracker``.
@@ -1495,8 +1445,8 @@ Unit sizes
 
 Every unit is laid out at the mid build with its full tracker counts. It is
 the largest build at which each unit stays under the 60,000 cells we allow a
-run (about 18 GB on ASAP7). The ordering table, the largest unit, has 39,637
-cells at the mid build and 462,583 at the full build, and the read tracker,
+run (about 18 GB on ASAP7). The ordering table, the largest unit, has 44,330
+cells at the mid build and 532,098 at the full build, and the read tracker,
 reorder unit and write tracker each have over 150,000 cells at the full
 build. Some smaller units of the full build would fit a run, but none of its
 units has been laid out.

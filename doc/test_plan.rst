@@ -2240,15 +2240,16 @@ Not covered yet
 ---------------
 
 * The read tracker and the reorder unit have no testbench of their own.
-* The mutant table holds its 30 rows. M12 is proved equivalent, and M06
-  and M07 are waived. The lines of M01 and M02 went with the registered
-  allocation pipeline, and M35 and M36 were drawn in their place. M04 and
-  M35 change the reset value of a compare register and of a group copy of
-  the pending unlink, which the pipeline masks in the first cycle after
-  reset. Two checks now catch them in order_table_random_small: every group
-  copy of the pending unlink agrees with the unlink register
-  (``iocb_order_table_checker``), and a compare hit is registered only for a
-  row that was live (``iocb_order_entry_checker``). M04 was proved
+* The mutant table holds 29 rows, one short of the 30 the requirements
+  ask for. M12 is proved equivalent, and M06 and M07 are waived. The lines
+  of M01 and M02 went with the registered allocation pipeline, and M35 and
+  M36 were drawn in their place. The line of M35, a group copy of the
+  pending unlink, went when the copies became ``iocb_copy_reg`` instances,
+  so M35 left the table, and no row has been drawn in its place yet. M04
+  changes the reset value of a compare register, which the pipeline masks
+  in the first cycle after reset, and order_table_random_small catches it
+  with the check that a compare hit is registered only for a row that was
+  live (``iocb_order_entry_checker``). M04 was proved
   equivalent on the ordering table before the pipeline. M06 was caught by the check that no tracker is
   freed with an error report pending, until reports stopped queuing and the
   mutated term could no longer hold a tracker alone. M17 was waived until

@@ -103,15 +103,11 @@ make -j$(nproc) mutants test lint elab coverage formal
   proof fails the target, and so does a planted fault that its proof misses.
 
 `.ci/run` installs what is missing and runs these six targets with one job
-per core. On a clean clone of commit b3763d7 with an empty HOME it passed
-in 34 minutes on 8 cores that were also running a layout and a long test:
-264 tests passed and 0 failed with 2 reported as KNOWN, 27 mutants were
-killed, 1 proved equivalent and 2 waived, all 10 proofs passed with all 29
-planted faults caught, and coverage passed. The commits after it raise the
-wall-clock limit of a test run and change documents only. An earlier run of
-the same day on a machine loaded with synthesis and layout ran
-`top_stress_full` past the old limit of 900 s, and the test took 15.6
-minutes alone there.
+per core. On a clean clone of commit a6fbe42 with an empty HOME it passed
+in 23 minutes on 8 cores that were also running synthesis: 288 tests passed
+and 0 failed with 26 reported as KNOWN, 26 mutants were killed, 1 proved
+equivalent and 2 waived, all 10 proofs passed with all 29 planted faults
+caught, and coverage passed. The commits after it change documents only.
 
 These targets run outside CI:
 
@@ -136,7 +132,7 @@ These targets run outside CI:
   turn. The block is laid out unit by unit because the mid build alone has
   over 170,000 cells. Every unit is laid out at the mid build, the largest
   build at which each unit stays under the 60,000 cells we allow a run (the
-  ordering table has 39,637 cells there and 462,583 at the full build). The
+  ordering table has 44,330 cells there and 532,098 at the full build). The
   top has no run of its own, because its only logic is one assignment.
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
   (`gate-test`) and checks in Icarus that the netlist, started from X, leaves
@@ -177,10 +173,10 @@ this release.
 
 | Verification | Required | Measured | Measured by |
 |---|---|---|---|
-| RTL line points hit, all test runs merged | at least 90% | 99.8% (429 of 430) | `make coverage` |
-| RTL branch points hit | at least 90% | 99.3% (834 of 840) | `make coverage` |
+| RTL line points hit, all test runs merged | at least 90% | 99.8% (430 of 431) | `make coverage` |
+| RTL branch points hit | at least 90% | 99.1% (848 of 856) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
-| Mutants | every row caught, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
+| Mutants | every row caught, at most two waived | 26 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 10 of 10 pass and all 29 planted faults are caught; readorder is bounded at depth 8 and the other nine are unbounded | `make formal` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 104 s, faults F16 to F21 caught | `make formal-proof-owner` |
 | Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
@@ -208,21 +204,19 @@ depth-12 run outside CI that has not been run to completion.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
-| mid build (ABC speed script) | 174,128 | 29,618 um2 | 27 fakeregfile_64x64 | +385.4 ps | 44 min | `make synth-mid` |
-| full build (ABC area script), previous release's RTL | 1,206,377 | 158,858 um2 | 37 fakeregfile_128x64 | -4,907.4 ps | 58 min | `make synth-full` |
+| mid build (ABC speed script) | 177,884 | 30,098 um2 | 27 fakeregfile_64x64 | +425.8 ps | 12 min | `make synth-mid` |
+| full build (ABC area script) | 1,305,589 | 173,525 um2 | 37 fakeregfile_128x64 | +328.3 ps | 35 min | `make synth-full` |
 
-The mid build was synthesized at commit b83d0e2, which has the registered
-allocation pipeline and the error reports with their own fields but not the
-reorder unit's start pick change and the last read tracker fix of this
-release, on a machine shared with tests, proofs and layout runs. Cells by
-unit of the mid build: ordering table 42,140, write tracker 37,343, read
-tracker 27,040, response reorder 21,483, front end 14,061, fabric port
-12,245, snoop engine 5,028, APB registers 4,794, address map 4,111, error
-unit 3,034, maintenance and atomics 2,824, top glue 25. The whole full build
-was started on the same commit and stopped in Yosys after 22 minutes, so its
-row is still that of the previous release. The units alone at the full
-build, each with the speed script and every port budgeted 600 ps
-(`make synth-unit-full-<unit>`), are listed with their worst paths in
+Both builds were synthesized at commit a6fbe42, side by side on a machine
+shared with a test run. Cells by unit of the mid build: ordering table
+44,330, write tracker 37,824, read tracker 27,966, response reorder 21,568,
+front end 14,061, fabric port 12,214, snoop engine 5,028, APB registers
+4,794, address map 4,111, error unit 3,034, maintenance and atomics 2,929,
+top glue 25. The full build meets the clock and falls 4.7 ps short of the
+333 ps aim, on a path from the write tracker's device turn through its
+commit decision into the maintenance unit. The units alone at the full
+build, each with the speed script and every port budgeted 600 ps (`make
+synth-unit-full-<unit>`), are listed with their worst paths in
 `doc/architecture.rst` and summed up under Known issues.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL and SDC | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
@@ -256,16 +250,13 @@ release.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
-| `top_random_small` at seed 3 on the netlist | passes (11,449 cycles) | `make gate-test` |
+| `top_random_small` at seed 3 on the netlist | passes (11,335 cycles) | `make gate-test` |
 | From X in Icarus, every control output known after reset | passes (2,121 cycles) | `make gate-reset` |
 
-The gate-level runs used the small-build netlist of commit b83d0e2 from `make
-synth-small` (104,069 cells and 26 register-file macros, ABC speed script,
+The gate-level runs used the small-build netlist of commit a6fbe42 from `make
+synth-small` (106,212 cells and 26 register-file macros, ABC speed script,
 +496.7 ps before placement), with the project's own models of the macros.
-That commit has the registered allocation pipeline and the error reports
-with their own fields. The reorder unit's start pick change and the read
-tracker's ID and tag fix came after it and have not been through the
-gate-level checks.
+The RTL has not changed since.
 
 `make regress` was not run on this release. Its last run, on the previous
 release, passed all 308 runs of `dv/regress.list`.
@@ -311,7 +302,11 @@ reading, or a point that is not met. The tests that fail are listed in
   333 ps aim. The read tracker's worst path takes the device turn
   (`dev_go_index`) through an entry's request, the request picker and its
   encoder, and a per-group copy of the device turn would change the ports
-  with the maintenance unit, which was not tried. WHOLE_BUILD_FIGURES
+  with the maintenance unit, which was not tried. The whole builds meet the
+  clock: the mid build has +425.8 ps (`make synth-mid`) and the full build
+  +328.3 ps with the ABC area script (`make synth-full`), 4.7 ps short of
+  the aim, on a path from the write tracker's device turn through its commit
+  decision into the maintenance unit's go index.
   - The kept unit boundaries cost slack on paths between units, because ABC
     maps each kept module without the timing of its inputs. A flat run of an
     earlier mid RTL had 844 ps more worst slack than the hierarchical one,
@@ -418,6 +413,9 @@ reading, or a point that is not met. The tests that fail are listed in
   read's ordering point and another write's commit are at least one cycle
   apart. Near the commit, the test accepts a hold or a release.
 - Mutants M06 and M07 are waived with their reasons in `dv/mutants.tsv`.
+  The table has 29 rows, one short of the 30 of the requirements, because
+  the line of M35 went when the per-group copies became kept modules, and no
+  row has been drawn in its place yet.
 - Two cover points are listed in `dv/coverage_exclusions`: `snoop_miss_drain`
   is masked by the busy flag and can never count, and no test fills the
   normal write-back queue (`writeback_queue_full`).
