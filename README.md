@@ -107,7 +107,8 @@ per core. On a clean clone of commit a6fbe42 with an empty HOME it passed
 in 23 minutes on 8 cores that were also running synthesis: 288 tests passed
 and 0 failed with 26 reported as KNOWN, 26 mutants were killed, 1 proved
 equivalent and 2 waived, all 10 proofs passed with all 29 planted faults
-caught, and coverage passed. The commits after it change documents only.
+caught, and coverage passed. The commits after it change documents and
+comments only.
 
 These targets run outside CI:
 
