@@ -90,3 +90,12 @@ export PLACE_DENSITY_LB_ADDON = $(if $(padded),0.2,)
 UNIT_UTILIZATION ?= 40
 export CORE_UTILIZATION = $(UNIT_UTILIZATION)
 export PLACE_DENSITY = 0.55
+
+# HOLD REPAIR
+# The register-file macros have a 50 ps hold time on their write data, and
+# their clock pin sees a slow edge at BC. Repair to zero left one write data
+# pin of the write tracker at -4.2 ps after global routing, so the two
+# trackers, which hold the macros, repair hold to 20 ps.
+ifneq ($(filter $(UNPADDED_UNITS),$(UNIT)),)
+export HOLD_SLACK_MARGIN = 20
+endif
