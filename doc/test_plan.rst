@@ -120,6 +120,12 @@ Tests
      - top_random_small, _mid, _full
      - mixed bursts with relaxed, IDO, tags, no-snoop, 3% AW poison and 3%
        barriers, against the model
+   * - trackers full with mixed traffic
+     - top_stress_fill_mixed_small, _mid
+     - the stress traffic with fill phases that carry narrow and WRAP
+       bursts, barriers and random B and R backpressure. Every write and
+       every read tracker must be open at the home while each of these is
+       in flight (see Stress and regression)
    * - shared lines
      - top_random_shared_small
      - reads racing writes of other IDs, any allowed version
@@ -1053,6 +1059,69 @@ this change ``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
 other stress runs of the seed list, all 40 small runs, the other five full
 runs and all 22 mid runs were run and passed,
 as did ``top_stress_small``, ``_mid`` and ``_full``.
+
+Mixed fill phases
+~~~~~~~~~~~~~~~~~
+
+``top_stress_fill_mixed_small`` and ``_mid`` run the same traffic, 400 bursts
+by default, with fill phases that keep the traffic that the fill phases above
+leave out. After the first three phases, two of every three phases fill a
+lane. In a fill phase:
+
+* 25% of the bursts are narrow and 20% WRAP, on both channels,
+* B and R ready are drawn from 20% to 100%, and B or R may stop for 20 to
+  400 cycles as in the other phases,
+* a narrow write starts at any byte of its first line and covers up to
+  eight lines, and a WRAP write either wraps within one line or starts on a
+  line, so that no write line is visited twice,
+* once the phase has sent ``WRITE_TRACKERS`` write lines since its last
+  barrier, each further write is a barrier with a chance of 50%.
+
+A write behind an unfinished barrier holds its tracker without asking, and
+the home answers nothing on the filled lane until every tracker asks. A
+barrier is therefore sent only behind a full set of older lines, and a
+second visit of a write line, which waits for the first visit to commit, is
+left to the other phases. Reads may visit a line twice, because both visits
+ask at once.
+
+The test counts the cycles in which every write tracker has an open
+transaction at the home, and of those the cycles in which:
+
+* a barrier is between its acceptance and its B,
+* an open ownership request belongs to a narrow or to a WRAP write (the
+  oldest uncommitted write of the request's line),
+* B is valid and not ready.
+
+It counts the cycles in which every read tracker is open in the same way,
+and of those the cycles in which an open read request is for a line that
+only narrow reads (or only WRAP reads) in flight touch, and in which a read
+whose R was held back at least once is still in flight. Each count is
+printed as a ``MEASURED fill_<kind>_<build>`` line, and the test fails if
+any count is zero. The specification does not say when a read tracker is
+freed, so R held back in a cycle with every read tracker open is printed
+but not required.
+
+========================================  ========  ========
+Cycles, seed of the test list             small     mid
+========================================  ========  ========
+every write tracker open                  15,817    4,374
+of these, a barrier in flight             8,000     1,441
+of these, a narrow write open             7,964     3,673
+of these, a WRAP write open               4,394     2,085
+of these, B held back                     779       381
+every read tracker open                   7,348     1,299
+of these, a narrow read open              2,005     1,299
+of these, a WRAP read open                3,391     1,252
+of these, a held-back read in flight      3,697     452
+========================================  ========  ========
+
+The figures were read from ``make test-top_stress_fill_mixed_small`` and
+``make test-top_stress_fill_mixed_mid``, which ran in 22 s and 16 s on the
+shared machine. The 16 seeds of the test in ``dv/regress.list`` (1151 to
+1160 at the small build, 2151 to 2156 at the mid build) came after the
+regression runs above, so the list now holds 324 runs. We ran these 16 alone
+and all passed, with the smallest count 70 cycles (a held-back read in
+flight, mid seed 2154). The full build was not run.
 
 Coverage
 --------

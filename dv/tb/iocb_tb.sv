@@ -16,6 +16,7 @@ package iocb_tb_pkg;
   `include "env/iocb_tests_target.svh"
   `include "env/iocb_tests_extra.svh"
   `include "env/iocb_tests_stress.svh"
+  `include "env/iocb_tests_stress_fill.svh"
   `include "env/iocb_tests_periph.svh"
   `include "env/iocb_tests_error_agree.svh"
   `include "env/iocb_tests_litmus.svh"

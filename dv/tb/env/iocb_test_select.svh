@@ -27,6 +27,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "no_snoop_rate": begin iocb_test_no_snoop_rate test = new(env); return test; end
     "unaligned_rate": begin iocb_test_unaligned_rate test = new(env); return test; end
     "stress": begin iocb_test_stress test = new(env); return test; end
+    "stress_fill_mixed": begin iocb_test_stress_fill_mixed test = new(env); return test; end
     "periph_error_count": begin iocb_test_periph_error_count test = new(env); return test; end
     "periph_error_agree": begin iocb_test_periph_error_agree test = new(env); return test; end
     "periph_store_forward": begin iocb_test_periph_store_forward test = new(env); return test; end

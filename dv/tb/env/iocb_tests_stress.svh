@@ -74,7 +74,12 @@ class iocb_test_stress extends iocb_test;
     endcase
   endfunction
 
-  function void new_phase();
+  // Phase 2 is one of reads only and phase 3 one of writes only.
+  virtual function int traffic_mix();
+    return (phases == 2) ? 0 : (phases == 3) ? 1 : $urandom_range(4, 0);
+  endfunction
+
+  virtual function void new_phase();
     home_config cfg = env.cfg;
     phases++;
     latency_range(cfg.own_latency_min, cfg.own_latency_max);
@@ -100,9 +105,8 @@ class iocb_test_stress extends iocb_test;
     cfg.send_stall_percent = home_config::pick(0, 3);
 
     // Traffic mix. Reads of an ID wait while its writes cannot allocate, so
-    // phases of reads only are needed to fill the read trackers. The second
-    // phase is one of reads only and the third one of writes only.
-    case ((phases == 2) ? 0 : (phases == 3) ? 1 : $urandom_range(4, 0))
+    // phases of reads only are needed to fill the read trackers.
+    case (traffic_mix())
       0: {writes_paused, reads_paused} = 2'b10;
       1: {writes_paused, reads_paused} = 2'b01;
       default: {writes_paused, reads_paused} = 2'b00;
@@ -182,7 +186,7 @@ class iocb_test_stress extends iocb_test;
   endfunction
 
   // Whole lines from the ID's cursor, within one page.
-  function iocb_axi_burst fill_burst(int id);
+  virtual function iocb_axi_burst fill_burst(int id);
     int            lines = int'($urandom_range(traffic.max_lines, 1));
     int            line = fill_cursor.exists(id) ? fill_cursor[id] : 0;
     iocb_axi_burst burst;
@@ -210,11 +214,15 @@ class iocb_test_stress extends iocb_test;
     end
   endtask
 
+  virtual function bit stops_allowed();
+    return !writes_paused && !reads_paused;
+  endfunction
+
   // R and B stop for whole windows now and then.
   task response_stalls();
     while (!generators_done) begin
       env.wait_cycles(home_config::pick(50, 600));
-      if (generators_done || writes_paused || reads_paused || !chance(50)) continue;
+      if (generators_done || !stops_allowed() || !chance(50)) continue;
       env.master.b_stopped = chance(60);
       env.master.r_stopped = !env.master.b_stopped || chance(50);
       env.wait_cycles(home_config::pick(20, 400));
@@ -224,7 +232,7 @@ class iocb_test_stress extends iocb_test;
   endtask
 
   // TRAFFIC
-  function void remember(iocb_axi_burst burst);
+  virtual function void remember(iocb_axi_burst burst);
     bit [47:0] last = burst.addr + 48'((burst.len + 1) * burst.size_bytes() - 1);
     hot_lines.push_back(burst.addr >> 6);
     if (burst.burst == IOCB_BURST_INCR && last[47:12] == burst.addr[47:12]) hot_lines.push_back(last >> 6);

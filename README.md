@@ -429,8 +429,7 @@ reading, or a point that is not met. The tests that fail are listed in
   a write that never commits never returns R.
 - A replay waits until the error report of the answer it replaces has gone,
   which can add latency while many reports are queued.
-- Test gaps: the stress fill phases leave out barriers, narrow and WRAP
-  bursts and AXI backpressure, which the other phases carry. The CLEAN and
+- Test gaps: the CLEAN and
   INVALIDATE order check matches a request to the oldest waiting burst of
   its line. Read lines with an error response are not checked against the
   ordering point. An INVALIDATE with NOSNOOP or to a non-coherent region is
