@@ -303,8 +303,8 @@ gate-reset: gate-netlist
 # The pins must fit along the die edge, about ten per micron, so the snoop
 # engine (2,224 pins) and fabric port (3,537) are laid out at lower
 # utilization than 40%. The error unit has 610 pins since it lost the
-# per-tracker vectors. The top has no row, because its own logic is one
-# assignment between units.
+# per-tracker vectors. The top has no row, because it holds only the wiring
+# between units.
 PNR_UNITS := \
 	maint_atomic:mid:16:32:40 \
 	apb_regs:mid:16:32:40 \

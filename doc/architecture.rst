@@ -1457,16 +1457,16 @@ clears hold repair on a unit of many flops and how long detailed routing takes
 on a unit of about 30,000 cells. These runs are trials of the flow and not the
 sizes of ``make pnr``.
 
-The top has no layout of its own. Its only logic is the assignment of
-``atomic_sent_valid`` from the write-back handshake and opcode, an OR4 and an
-AND3 in the small-build netlist, and the rest of ``iocb_top`` is wiring
-between the units. The synthesis report counts 16 cells under the top of the
-small build, because the reorder unit's own registers (7 flops and their reset
+The top has no layout of its own, because it holds no logic. The fabric port
+drives ``atomic_sent_valid`` from its write-back handshake and opcode, which
+was the top's one assignment before, so ``iocb_top`` is only wiring between
+the units. The synthesis report counts a few cells under the top of the small
+build, because the reorder unit's own registers (7 flops and their reset
 gates) fall below the keep size and are flattened into the top. They are laid
-out with the reorder unit. The assignment and the wiring would be placed by an
-assembly that takes the laid-out units as blocks, the flow's hierarchical
-route, which we have not run. Until then the paths between units are covered
-only by the unit budgets of the SDC.
+out with the reorder unit. The wiring would be placed by an assembly that
+takes the laid-out units as blocks, the flow's hierarchical route, which we
+have not run. Until then the paths between units are covered only by the unit
+budgets of the SDC.
 
 Hold at the clock tree step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

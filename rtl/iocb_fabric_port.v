@@ -86,6 +86,7 @@ module iocb_fabric_port #(
     s_wb_atomic,
     s_wb_rt_index,
     s_wb_credits,
+    atomic_sent_valid,
     s_ack_valid,
     s_ack_ready,
     s_ack_index,
@@ -230,6 +231,7 @@ module iocb_fabric_port #(
   input wire [IOCB_OPCODE_WIDTH-1:0] s_wb_atomic;
   input wire [RT_INDEX_WIDTH-1:0] s_wb_rt_index;  // transaction of an atomic
   output wire [IOCB_CREDIT_WIDTH-1:0] s_wb_credits;  // unreserved data credits in hand
+  output wire atomic_sent_valid;  // ATOMIC message taken
   input wire s_ack_valid;
   output wire s_ack_ready;
   input wire [WT_INDEX_WIDTH-1:0] s_ack_index;
@@ -430,6 +432,7 @@ module iocb_fabric_port #(
   assign s_wb_ready = link_active & (s_wb_reserved ? dat_available : dat_unreserved_available);
   assign dat_send = s_wb_valid & s_wb_ready;
   assign reserved_send = dat_send & s_wb_reserved;
+  assign atomic_sent_valid = dat_send & wb_atomic;
 
   always @(posedge clk) begin
     if (dat_send) begin

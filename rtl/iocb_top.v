@@ -597,9 +597,6 @@ module iocb_top #(
   wire log_clear;
   wire [IOCB_ERR_TYPES*IOCB_ERR_COUNT_WIDTH-1:0] err_counts;
 
-  // The ATOMIC message leaves its write-back queue for the fabric port.
-  assign atomic_sent_valid = wb_valid && wb_ready && wb_atomic != {IOCB_OPCODE_WIDTH{1'b0}};
-
   iocb_axi_front #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
@@ -1230,6 +1227,7 @@ module iocb_top #(
       .s_wb_atomic(wb_atomic),
       .s_wb_rt_index(wb_rt_index),
       .s_wb_credits(wb_credits),
+      .atomic_sent_valid(atomic_sent_valid),
       .s_ack_valid(ack_valid),
       .s_ack_ready(ack_ready),
       .s_ack_index(ack_index),

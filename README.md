@@ -134,7 +134,8 @@ These targets run outside CI:
   over 170,000 cells. Every unit is laid out at the mid build, the largest
   build at which each unit stays under the 60,000 cells we allow a run (the
   ordering table has 44,330 cells there and 532,098 at the full build). The
-  top has no run of its own, because its only logic is one assignment.
+  top has no run of its own, because it holds no logic, only the wiring
+  between the units.
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
   (`gate-test`) and checks in Icarus that the netlist, started from X, leaves
   reset with every control output known (`gate-reset`).
@@ -351,8 +352,8 @@ reading, or a point that is not met. The tests that fail are listed in
   - Detailed routing sets the run time, 48 of the front end's 58 minutes.
     A tracker or the ordering table at the mid build needs several hours and
     10 GB or more, which was not available beside the other runs.
-  - The top is not laid out. Its only logic, one assignment, and the wiring
-    between the units would be placed by an assembly of the laid-out units as
+  - The top is not laid out. It holds no logic, and the wiring between the
+    units would be placed by an assembly of the laid-out units as
     blocks, which has not been tried.
   - The flow warns that the BC Liberty files lack the XOR, XNOR and half adder
     timing groups, and how OpenSTA times those arcs at BC was not checked.
