@@ -2240,12 +2240,19 @@ Not covered yet
 ---------------
 
 * The read tracker and the reorder unit have no testbench of their own.
-* The mutant table holds 29 rows, one short of the 30 the requirements
-  ask for. M12 is proved equivalent, and M06 and M07 are waived. The lines
-  of M01 and M02 went with the registered allocation pipeline, and M35 and
-  M36 were drawn in their place. The line of M35, a group copy of the
-  pending unlink, went when the copies became ``iocb_copy_reg`` instances,
-  so M35 left the table, and no row has been drawn in its place yet. M04
+* M06 and M07 of the mutant table are waived and M12 is proved equivalent.
+  The table holds the 30 rows of the requirements, but 18 of them are in
+  control logic, not half, because a draw of one row always takes a control
+  line. The lines of M01 and M02 went with the registered allocation
+  pipeline, and M35 and M36 were drawn in their place. The line of M35, a
+  group copy of the pending unlink, went when the copies became
+  ``iocb_copy_reg`` instances, so M35 left the table. M37 was drawn in its
+  place from the reorder unit, which had the fewest rows for its share of
+  the eligible lines. M37 lets the R beat generator take the next line's
+  read tracker whenever one is linked, not only where the burst crosses
+  into that line. top_random_small catches it when R data of a four-line
+  burst matches no version of its line (cycle 75), and the cycle watchdog
+  also expires later in that run. M04
   changes the reset value of a compare register, which the pipeline masks
   in the first cycle after reset, and order_table_random_small catches it
   with the check that a compare hit is registered only for a row that was

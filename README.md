@@ -107,8 +107,8 @@ per core. On a clean clone of commit a6fbe42 with an empty HOME it passed
 in 23 minutes on 8 cores that were also running synthesis: 288 tests passed
 and 0 failed with 26 reported as KNOWN, 26 mutants were killed, 1 proved
 equivalent and 2 waived, all 10 proofs passed with all 29 planted faults
-caught, and coverage passed. The commits after it change documents and
-comments only.
+caught, and coverage passed. Of the commits after it, only the one that
+adds mutant M37 changes what these targets run, and M37 was run on its own.
 
 These targets run outside CI:
 
@@ -177,7 +177,7 @@ this release.
 | RTL line points hit, all test runs merged | at least 90% | 99.8% (430 of 431) | `make coverage` |
 | RTL branch points hit | at least 90% | 99.1% (848 of 856) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
-| Mutants | every row caught, at most two waived | 26 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
+| Mutants, 30 rows | every row caught, at most two waived | 26 killed, 1 proved equivalent (M12), 2 waived (M06, M07), and M37, drawn after that run, killed by `top_random_small` | `make mutants`, and for M37 `scripts/mutants.py run M37` with the variables of that target |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 10 of 10 pass and all 29 planted faults are caught; readorder is bounded at depth 8 and the other nine are unbounded | `make formal` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 104 s, faults F16 to F21 caught | `make formal-proof-owner` |
 | Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
@@ -414,9 +414,9 @@ reading, or a point that is not met. The tests that fail are listed in
   read's ordering point and another write's commit are at least one cycle
   apart. Near the commit, the test accepts a hold or a release.
 - Mutants M06 and M07 are waived with their reasons in `dv/mutants.tsv`.
-  The table has 29 rows, one short of the 30 of the requirements, because
-  the line of M35 went when the per-group copies became kept modules, and no
-  row has been drawn in its place yet.
+- 18 of the 30 mutants are in control logic, not the half of the
+  requirements. A draw of one row always takes a control line, and most rows
+  that replaced lines which had gone were drawn one at a time.
 - Two cover points are listed in `dv/coverage_exclusions`: `snoop_miss_drain`
   is masked by the busy flag and can never count, and no test fills the
   normal write-back queue (`writeback_queue_full`).
