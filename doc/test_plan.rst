@@ -992,7 +992,7 @@ seeds, one run for each seed of a line of
 not part of CI. A seed that fails is added to ``dv/tests.list`` with its own
 name and listed in ``dv/known_issues.list``.
 
-We ran ``make -j3 regress`` once (204 runs, 22 minutes on the shared
+We first ran ``make -j3 regress`` (204 runs, 22 minutes on the shared
 machine), before the last change to the phase of reads only. It reported 154
 passed and 50 failed.
 
@@ -1036,9 +1036,10 @@ reaches 128 of 128 write and 256 of 256 read trackers and passes, and it runs
 (42 write and 34 read retries with seed 49).
 
 The list now holds 308 runs, with two seeds of each port meeting test at
-the small and mid builds. On the current design ``make -j6 regress`` took 13
+the small and mid builds. On the RTL of commit 33c10ce ``make -j6 regress`` took 13
 minutes on a shared machine, including the build of the full testbench, and
-all 308 runs passed. An earlier run had 4 stress runs short of their own
+all 308 runs passed. No full run has been recorded since.
+An earlier run had 4 stress runs short of their own
 stimulus goals (``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
 ``regress_stress_mid_2102``) and 5 atomic_random failures that came from the
 reference model's expected poison.
@@ -1077,6 +1078,10 @@ Results by unit
 The figures below are from ``make coverage`` over the test list. A line point is one of Verilator's statement blocks, and a branch
 point is one arm of an ``if`` or of a conditional operator. No RTL point is
 excluded, and every unit is above 80%.
+
+The table was measured at commit e733408, before ``iocb_copy_reg``,
+``iocb_order_table_heads`` and ``iocb_order_table_reads`` were added, and
+``make coverage`` at commit a6fbe42 gave the totals in the README.
 
 .. list-table::
    :header-rows: 1
@@ -1885,7 +1890,7 @@ assumptions of the port proof encode H1 and H9 only.
   frontier moves), and each channel hands over its lines in order of
   acceptance. ``iocb_stamp_window_checker`` asserts the same rules at
   ``iocb_top`` in every top-level test, and ``top_random_small``,
-  ``top_random_mid``, ``top_smoke_small`` and the six ``top_sweep_*_small``
+  ``top_random_mid``, ``top_smoke_small`` and the seven ``top_sweep_*_small``
   tests pass with them. It is not bound in the ordering table's unit tests,
   whose stimulus moves the frontier by several ARs at once.
 * B proof. Each line of an accepted burst reports its done once, and the
@@ -2080,6 +2085,10 @@ pointer (F44) and the relaxed bit loaded at allocation (F45).
 Results
 ~~~~~~~
 
+In the ``.ci/run`` at commit a6fbe42, ``make formal`` passed all 10 proofs and
+caught all 29 planted faults. The table and times below come from earlier
+runs, some of them of single proofs.
+
 ``make -j3 formal`` took about 640 s of wall time on 8 cores shared with
 other jobs (load average 20 to 30). Each proof has a time-out, 1,800 s for
 the two proofs of the ordering table, 600 s for the owner proof and 420 s
@@ -2164,7 +2173,7 @@ AxLEN + 1 beats with RLAST on the last, assuming that a burst index is
 started again only after its last beat. The read proof shows that a read
 tracker is freed at most once per allocation and only after its release,
 not that every allocated tracker is freed. The read ordering point is
-proved to depth 7 only.
+bounded at depth 8 (steps 0 to 7).
 
 Gate-level checks
 -----------------
@@ -2192,11 +2201,13 @@ Gate-level checks
   cycles and through a read of every word offset of the APB map that every
   valid, ready, credit, link, interrupt and APB output is known.
 
-The results below are from a hierarchical netlist of 114,501 cells with 26
-macros, read by Yosys's own Verilog front end and mapped with the ABC area
-script. The Verilator build and run of the flattened netlist took 15 minutes
-and 3.3 GB, and the Icarus run about 6 minutes, on a machine shared with
-other jobs.
+The results below are from the hierarchical small-build netlist of commit
+a6fbe42, with 106,212 cells and 26 register-file macros, read by Yosys's own
+Verilog front end and mapped with the ABC speed script (+496.7 ps before
+placement). On an earlier netlist mapped with the ABC area script, the
+Verilator build and run took 15 minutes and 3.3 GB and the Icarus run about
+6 minutes, on a machine shared with other jobs. No run time was recorded for
+this one.
 
 .. list-table:: Gate-level results, small build
    :header-rows: 1
@@ -2205,7 +2216,7 @@ other jobs.
      - Result
      - Measured by
    * - ``top_random_small``, seed 3, on the netlist
-     - PASS (14,762 cycles)
+     - PASS (11,335 cycles)
      - ``make gate-test``
    * - Control outputs known and reset values from X
      - PASS (2,121 cycles)
