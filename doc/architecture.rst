@@ -710,8 +710,9 @@ watch are these:
 ``make synth`` runs the synthesis step of the stock OpenROAD flow for ASAP7
 on the mid and full builds (``syn/config.mk``) and times the netlist with
 OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every data port has a
-600 ps maximum external delay. The minimum delays (150 ps in, 50 ps out) only
-matter for hold, which is checked in layout. The reset input is not
+600 ps maximum external delay. The minimum delays (50 ps in and out, from
+the clock arrival at a flop of the unit) only matter for hold, which is
+checked in layout. The reset input is not
 timed before placement, because its net is not buffered until then. No wires
 or clock skew are modelled at this step, so the slacks below are optimistic.
 The report of a build is ``build/synth/<build>/report.txt``.

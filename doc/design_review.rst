@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed against the requirements before design work
 started, and the plan was reviewed again after the first fixes. Each case
-below is a concrete run through the plan that broke it. The architecture and
-the interface specification carry the fixes. A case whose test does not exist
+below is a concrete run through the plan that broke it. The Microarchitecture and
+the Interface specification carry the fixes. A case whose test does not exist
 yet says so. Tests are named as in ``dv/tests.list``.
 
 Architecture review
@@ -208,10 +208,10 @@ Plan review
 Allocation pipeline review
 --------------------------
 
-The registered allocation pipeline (architecture, section Allocation) was
-worked through concrete cases before it was built. The RTL already behaved
-as fixed in cases A1, A2, A3 and A5, and the text of the pipeline was
-corrected to say so.
+The registered allocation pipeline (Microarchitecture, section Allocation) was
+worked through concrete cases from its description. When the cases were then
+checked against the RTL, it already behaved as fixed in cases A1, A2, A3 and
+A5, and the text of the pipeline was corrected to say so.
 
 .. list-table::
    :header-rows: 1
@@ -259,7 +259,7 @@ corrected to say so.
        tracker.
      - high
      - No change. The home treats the bridge as holding no line once the
-       link drops (interface specification, sections Reset and home
+       link drops (Interface specification, sections Reset and Home
        obligations), and reset drops the link.
      - top_reset_small, top_reset_mid
    * - A5
@@ -275,7 +275,7 @@ corrected to say so.
 Leave stage review
 ------------------
 
-The two-step unlink (architecture, section Allocation, Retire and unlink) was
+The two-step unlink (Microarchitecture, section Allocation, Retire and unlink) was
 reviewed from its description before the RTL was read. The RTL already
 behaved as fixed in cases L1 and L3, and the text was corrected to say so.
 
@@ -299,7 +299,7 @@ behaved as fixed in cases L1 and L3, and the text was corrected to say so.
        every leaving write. A bound assertion compares both outputs with the
        reduced and stepped answers at every allocation.
      - order_table_random_small and order_table_random_mid (alloc bits
-       assertion, reads held in L), formal_readorder
+       assertion, reads held in L), ``make formal-proof-readorder``
    * - L2
      - W1 commits and a held write takes the next commit slot, so W2 is no
        longer the chain successor. With the leave stage, W2's
@@ -310,7 +310,8 @@ behaved as fixed in cases L1 and L3, and the text was corrected to say so.
        counts as gone in the eligibility of the rows behind it, from per
        group copies of its head bits. A retire shows on its successors two
        cycles later, as before the leave stage.
-     - order_table unit tests (eligibility checked every cycle against the
+     - order_table_directed_*, order_table_random_* and
+       order_table_retire_* (eligibility checked every cycle against the
        model), top_chain_retire_small and _mid
    * - L3
      - S (relaxed) retires, then its predecessor R one cycle later, and new
@@ -320,14 +321,15 @@ behaved as fixed in cases L1 and L3, and the text was corrected to say so.
      - low
      - A write linked behind the retiring row wins over a leaving successor
        in the leave registers, as it does in the rows.
-     - formal_order (leave registers against the row, list shape),
-       top_sweep_leave_link_small, _mid and _full
+     - ``make formal-proof-order`` (leave registers against the row, list
+       shape). No directed test. top_sweep_leave_link_* retires a strict
+       predecessor before its successor, not a relaxed successor first.
 
 Protocol model findings
 -----------------------
 
-The protocol models and their counterexamples are described in the protocol
-model notes. Rows P2 to P12 were found by removing one rule at a time.
+The protocol models and their counterexamples are described in Protocol
+models. Rows P2 to P12 were found by removing one rule at a time.
 
 .. list-table::
    :header-rows: 1
@@ -344,73 +346,73 @@ model notes. Rows P2 to P12 were found by removing one rule at a time.
      - high
      - The bridge banks a credit grant that finds no retried request of its
        home and class and uses it for the next retry.
-     - protocol model; top_case_p1_small
+     - protocol model and top_case_p1_small
    * - P2
      - A release on a snoop-share ends the watch on a speculative read
        without marking it, and the read returns stale data.
      - high
      - Every release marks the watched reads of its line (S4).
-     - protocol model; snoop_engine_directed_small
+     - protocol model and snoop_engine_directed_small
    * - P3
      - The home grants own-without-data without collecting a dirty copy, and
        a later release exposes stale memory.
      - high
      - The home collects dirty data before any grant (S5).
-     - protocol model; the home model enforces it in every top-level test
+     - protocol model, and the home model enforces it in every top-level test
    * - P4
      - A snoop overtakes a grant whose acknowledgement is still in flight.
      - high
      - No snoop of a granted line before its GRANT_ACK arrives at the home.
-     - protocol model; the home model enforces it in every top-level test
+     - protocol model, and the home model enforces it in every top-level test
    * - P5
      - The home snoops the bridge for the bridge's own snapshot read of a
        line it owns.
      - medium
      - The home holds every request of the recorded owner, reads included,
        until its write-back or release.
-     - protocol model; the home model enforces it
+     - protocol model, and the home model enforces it
    * - P6
      - A watched read misses the bridge's own commit to its line (R7).
      - high
      - The bridge's own commit marks watched reads of the line.
-     - protocol model; top_case_p6_small
+     - protocol model and top_case_p6_small
    * - P7
      - Two bridges each hold the other's oldest line through a younger
        granted write and deadlock.
      - high
      - A write that may not commit releases on a snoop, and the oldest
        granted write holds.
-     - protocol model; top_snoop_next_write_small (release of a younger
+     - protocol model and top_snoop_next_write_small (release of a younger
        granted write)
    * - P8
      - A snoop in stage two meets the commit of its write, is parked on the
        freed tracker and is never answered.
      - high
      - A commit in the decision cycle answers the snoop invalid at once.
-     - pipeline model; snoop_engine_directed_small, wt_decision_cycle_small
+     - pipeline model, snoop_engine_directed_small and wt_decision_cycle_small
    * - P9
      - The commit chain runs from a relaxed write to a strict successor that
        must still wait for an older write (S1).
      - high
      - The chain continues only from the oldest write on the successor's
        list.
-     - pipeline model; wt_chain_relaxed_small, order_table_directed_small
+     - pipeline model, wt_chain_relaxed_small and order_table_directed_small
    * - P10
      - A held snoop's credit returns with its answer, and a later held write
        finds no reserved data credit.
      - high
      - A held snoop's credit returns only after its write-back's data credit
        is back (S6).
-     - pipeline model; top_case_p10_small
+     - pipeline model and top_case_p10_small
    * - P11
      - The continuation path goes ahead of held writes, and a held write
        waits past the bound.
      - high
      - Held writes commit first.
-     - pipeline model; wt_held_first_small
+     - pipeline model and wt_held_first_small
    * - P12
      - The continuation commits a write that is not granted and sends a
        second write-back of its line.
      - high
      - Every commit path checks that its write is still granted.
-     - pipeline model; top_case_p12_small
+     - pipeline model and top_case_p12_small
