@@ -1078,7 +1078,7 @@ lane. In a fill phase:
 * once the phase has sent ``WRITE_TRACKERS`` write lines since its last
   barrier, each further write is a barrier with a chance of 50%.
 
-A write behind an unfinished barrier holds its tracker without asking, and
+A write behind an unfinished barrier may hold a tracker without asking, and
 the home answers nothing on the filled lane until every tracker asks. A
 barrier is therefore sent only behind a full set of older lines, and a
 second visit of a write line, which waits for the first visit to commit, is
@@ -1122,7 +1122,13 @@ shared machine. The 16 seeds of the test in ``dv/regress.list`` (1151 to
 1160 at the small build, 2151 to 2156 at the mid build) came after the
 regression runs above, so the list now holds 324 runs. We ran these 16 alone
 and all passed, with the smallest count 70 cycles (a held-back read in
-flight, mid seed 2154). The full build was not run.
+flight, mid seed 2154).
+
+The full build is not in the test list, because it needs more than the
+3 minutes we allow a full-build test. With seed 355 and 400 bursts it ran
+2 minutes and 7 phases and reached 125 of 128 write trackers, so it failed
+its goals. With 800 bursts it ran 4 minutes, filled both lanes and met every
+count except the held-back read (0 cycles), and it failed on that count.
 
 Coverage
 --------

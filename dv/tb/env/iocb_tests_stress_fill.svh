@@ -116,8 +116,8 @@ class iocb_test_stress_fill_mixed extends iocb_test_stress;
   endfunction
 
   // A barrier comes only after a tracker's worth of lines, because the
-  // lines behind it hold trackers without asking until the older ones have
-  // committed, and the home answers nothing until every tracker asks.
+  // lines behind it may hold trackers without asking until the older ones
+  // have committed, and the home answers nothing until every tracker asks.
   function iocb_axi_burst barrier_burst(int id);
     iocb_axi_burst burst = make_burst(1, id, window(id), int'($urandom_range(3, 0)), full_size());
     burst.opcode = IOCB_AXOP_BARRIER;
