@@ -83,28 +83,35 @@ Verilog. The test command is
 make -j$(nproc) mutants test lint elab coverage formal
 ```
 
-- `lint` runs Verilator `-Wall` and slang on each build (waivers with their
-  reasons are in `rtl/iocb_waivers.vlt`).
+- `lint` runs Verilator `-Wall` and slang on each build. The waivers are the
+  file-wide UNUSEDPARAM waiver of the shared `IOCB_*` definitions in
+  `rtl/iocb_waivers.vlt` and seven inline UNUSEDSIGNAL waivers in the RTL,
+  each with its reason beside it.
 - `test` runs every test in `dv/tests.list` and ends with a line
   `N passed, N failed`. Tests listed in `dv/known_issues.list` are reported
   as KNOWN and do not fail the target. Every test binary is built with line,
   branch and user coverage.
 - `elab` has Yosys read each build and fails on any latch, combinational
   loop, undriven or multiply driven net.
-- `mutants` applies each planted fault of `dv/mutants.tsv` (deliberate test
-  bugs) to its own copy of the tree and fails unless the test named in its
-  row catches it, or the row is proved equivalent or waived with a reason.
+- `mutants` runs each row of `dv/mutants.tsv` (one-line faults planted in a
+  copy of the RTL) in its own copy of the tree and fails unless the test
+  named in the row catches it, or the row is proved equivalent or waived
+  with a reason.
 - `coverage` merges the coverage data of the test runs and fails below 90%
   of the RTL's line or branch points, or on a cover point of the test plan
   that no run hits and `dv/coverage_exclusions` does not list.
 - `formal` runs the SymbiYosys proofs of `dv/formal/proofs.tsv` at 4 write
   and 4 read trackers, and each planted fault of `dv/formal/faults.tsv`
-  (deliberate test bugs) against its proof. A failed, undecided or timed-out
-  proof fails the target, and so does a planted fault that its proof misses.
+  (one-line faults planted in a copy of the RTL) against its proof. A
+  failed, undecided or timed-out proof fails the target, and so does a
+  planted fault that its proof misses.
 
-`.ci/run` installs what is missing and runs these six targets with one job
-per core. On a clean clone of commit a6fbe42 with an empty HOME it passed
-in 23 minutes on 8 cores that were also running synthesis: 288 tests passed
+`.ci/run` installs make, g++, coreutils, Python 3, Verilator, Yosys and yices
+from Debian packages when they are missing (as root or through sudo). It
+stops with an error when slang, bitwuzla or sby is not on the PATH, when
+Yosys has no `read_slang` command or when Verilator is older than 5, and
+then runs these six targets with one job per core. On a clean clone of
+commit a6fbe42 with an empty HOME it passed in 23 minutes on 8 cores that were also running synthesis: 288 tests passed
 and 0 failed with 26 reported as KNOWN, 26 mutants were killed, 1 proved
 equivalent and 2 waived, all 10 proofs passed with all 29 planted faults
 caught, and coverage passed. Of the commits after it, only the one that
@@ -112,11 +119,13 @@ adds mutant M37 changes what these targets run, and M37 was run on its own.
 
 These targets run outside CI:
 
-- `make model` checks the two Murphi protocol models (about four minutes, see
-  `doc/protocol_models.rst`).
-- `make regress` runs the seed list `dv/regress.list` (308 runs of the
-  random, stress, litmus, atomic, CPU writer, observer, home snoop and
-  port meeting tests at every build) and ends with `N passed, N failed`.
+- `make model` checks the two Murphi protocol models in about four minutes
+  (see Protocol models, section Results).
+- `make regress` runs the 308 runs of the seed list `dv/regress.list` and
+  ends with `N passed, N failed`. The stress, random, litmus, atomic random,
+  CPU writer, observer and home snoop tests run at every build, the litmus
+  share test and the six port meeting tests at the small and mid builds, and
+  the shared-window random test at the small build only.
 - `make synth-mid` and `make synth-full` run the synthesis step of the stock
   OpenROAD flow for ASAP7 hierarchically, with Yosys's own Verilog reader,
   and time the netlist with OpenSTA at the slow corner (report in
@@ -131,9 +140,10 @@ These targets run outside CI:
   DRC violation, negative setup or hold slack at the WC and BC corners, or a
   missing or stale report, section or figure. `make pnr` runs every unit in
   turn. The block is laid out unit by unit because the mid build alone has
-  over 170,000 cells. Every unit is laid out at the mid build, the largest
-  build at which each unit stays under the 60,000 cells we allow a run (the
-  ordering table has 44,330 cells there and 532,098 at the full build). The
+  over 170,000 cells (`make synth-mid`). Every unit is laid out at the mid
+  build, the largest build at which each unit stays under the 60,000 cells
+  we allow a run (the ordering table has 44,330 cells there with
+  `make synth-mid` and 532,098 at the full build with `make synth-full`). The
   top has no run of its own, because it holds no logic, only the wiring
   between the units.
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
@@ -210,8 +220,8 @@ depth-12 run outside CI that has not been run to completion.
 | full build (ABC area script) | 1,305,589 | 173,525 um2 | 37 fakeregfile_128x64 | +328.3 ps | 35 min | `make synth-full` |
 
 Both builds were synthesized at commit a6fbe42, side by side on a machine
-shared with a test run. Cells by unit of the mid build: ordering table
-44,330, write tracker 37,824, read tracker 27,966, response reorder 21,568,
+shared with a test run. Cells by unit of the mid build (`make synth-mid`):
+ordering table 44,330, write tracker 37,824, read tracker 27,966, response reorder 21,568,
 front end 14,061, fabric port 12,214, snoop engine 5,028, APB registers
 4,794, address map 4,111, error unit 3,034, maintenance and atomics 2,929,
 top glue 25. The full build meets the clock and falls 4.7 ps short of the
@@ -219,7 +229,8 @@ top glue 25. The full build meets the clock and falls 4.7 ps short of the
 commit decision into the maintenance unit. The units alone at the full
 build, each with the speed script and every port budgeted 600 ps (`make
 synth-unit-full-<unit>`), are listed with their worst paths in
-`doc/architecture.rst` and summed up under Known issues.
+Microarchitecture, section Timing at 450 MHz, and summed up under Known
+issues.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL and SDC | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -331,9 +342,9 @@ reading, or a point that is not met. The tests that fail are listed in
   clock tree step and global routing and were stopped in their first
   detailed routing pass, the write tracker when its router reached 11.8 GB
   of the machine's 24 GB, the read tracker at the end of the time given to
-  the runs. The ordering table, 42,000 cells at the mid build, has not been
-  laid out. These are the second attempts of the units that had failed, so
-  the misses are listed here with their best figures, those of the table.
+  the runs. The ordering table, 44,330 cells at the mid build (`make
+  synth-mid`), has not been laid out. These are the second attempts of the
+  units that had failed, so the misses are listed here with their best figures, those of the table.
   - Hold at the clock tree step is fixed in the SDC. The earlier minimum
     input delay of 150 ps from the ideal edge did not follow a unit's own
     clock tree, and hold repair ran out of buffers on the front end and the
@@ -379,8 +390,8 @@ reading, or a point that is not met. The tests that fail are listed in
   leave stage case in which a new write is linked behind a row whose
   successor leaves in the same cycle has no directed test, and is covered
   by the commit order proof.
-- `iocb_top.v` (1,395 lines) is not split, because it holds only the wiring
-  of the eleven units. Several other files have 580 to 850 lines, but by a
+- `iocb_top.v` (1,393 lines) is not split, because it holds only the wiring
+  of the eleven units. Eight other files have 608 to 1,116 lines, but by a
   rough count that leaves out port lists, declarations and port connections
   none has more than about 320 lines of logic, so they are not split
   further.
