@@ -1447,10 +1447,10 @@ Unit sizes
 Every unit is laid out at the mid build with its full tracker counts. It is
 the largest build at which each unit stays under the 60,000 cells we allow a
 run (about 18 GB on ASAP7). The ordering table, the largest unit, has 44,330
-cells at the mid build and 532,098 at the full build, and the read tracker,
-reorder unit and write tracker each have over 150,000 cells at the full
-build. Some smaller units of the full build would fit a run, but none of its
-units has been laid out.
+cells at the mid build (``make synth-mid``) and 532,098 at the full build
+(``make synth-full``), and the read tracker, reorder unit and write tracker
+each have over 150,000 cells at the full build. Some smaller units of the
+full build would fit a run, but none of its units has been laid out.
 
 The reorder unit and the write tracker were also run at the small build (64-bit
 data, 8 write and 8 read trackers), to find out whether the 150 ps budget
@@ -1886,3 +1886,103 @@ The register file drives the ``cfg_*``
 configuration, ``int_mask``, ``int_clear`` and ``log_clear``, and reads back
 ``int_status``, the ``log_*`` fields, ``err_counts`` and ``link_up``. The
 error unit drives ``timeout_tick`` to both trackers.
+
+Known limitations
+-----------------
+
+Reads behind younger writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read can wait for a write accepted after it, which the interface
+specification forbids (sections Read ordering point and replay and Where
+requests meet). An ID reads line X, then writes line Y and then line X. The
+write of X asks for ownership while the read of X is still at the home. The
+home grants it and then holds the read by H4 until the bridge writes X back,
+and that write-back waits in stream order behind the write of Y. The read
+therefore completes only after the home answers the write of Y. The
+``top_read_younger_grant_*`` and ``top_hold_*`` tests and every
+``top_younger_*`` test but ``_write_rate`` and ``_reset`` fail on it, and
+``top_sweep_frontier_full`` failed on it once.
+
+A fix that keeps a write's ownership request back while an older read of its
+ID and line has no final data was built and taken out again before this
+release. To have the older reads reach the ordering table first, it let a
+write burst wait at the AW head for older read bursts of its ID. This
+deadlocked a store-and-forward master whose read burst has more lines than
+there are free read trackers (``top_periph_store_forward_*``). Without that
+wait, ``top_litmus_share_*`` and ``top_case_p6_*`` still failed with the
+hold, and the cause was not found in time. A posted write must never wait
+for a read at the AW head, so a rework has to hold the ownership request
+rather than the AW.
+
+Timing aim
+~~~~~~~~~~
+
+Every unit meets the clock alone at the full build with the ABC speed script
+and every port budgeted 600 ps (``make synth-unit-full-<unit>``), and both
+whole builds meet it. Two units stay below the 333 ps aim alone, the ordering
+table at +276.2 ps and the read tracker at +131.6 ps. The whole full build
+has +328.3 ps with the ABC area script (``make synth-full``), 4.7 ps short of
+the aim, on the path from the write tracker's device turn through its commit
+decision into the maintenance unit's go index. The figures of every unit,
+the cost of the kept unit boundaries, the area script of the whole full
+build and the ``iocb_copy_reg`` instances are given under Timing at 450 MHz.
+
+The read tracker's worst path takes the device turn (``dev_go_index``)
+through an entry's request, the request picker and its encoder. A copy of
+the device turn per group of entries would change the ports between the read
+tracker and the maintenance unit, and it was not tried.
+
+Layout status
+~~~~~~~~~~~~~
+
+The layout is not finished. Eight of the eleven units pass
+``make pnr-<unit>`` at the mid build, namely the maintenance unit (on RTL
+before its last change), APB registers, address map, snoop engine, error
+unit, fabric port, front end and reorder unit. The write and read trackers
+passed the clock tree step and global routing and were stopped in their
+first detailed routing pass. The write tracker was stopped when its router
+reached 11.8 GB of the machine's 24 GB, and the read tracker at the end of
+the time given to the runs. The ordering table, with 44,330 cells at the mid
+build (``make synth-mid``), has not been laid out. These were the second
+attempts of the units that had failed, and their best figures are those in
+the table under Results.
+
+The hold violations at the clock tree step are fixed in the SDC (see Hold at
+the clock tree step). Since every port delay is taken from the clock arrival at one flop of
+the unit, no unit without macros has needed hold repair at that step, and
+the fabric port, which took 1,928 hold buffers there before, took none.
+
+Detailed routing sets the run time, 48 of the front end's 58 minutes. A
+tracker or the ordering table at the mid build needs several hours and 10 GB
+or more, which was not available beside the other runs.
+
+Mixed traffic
+~~~~~~~~~~~~~
+
+Mixed read and write traffic of one ID runs below line rate on R. With AR
+and AW bursts of one ID alternating, the full build moves 98% of the W bus
+but 74 to 75% of the R bus (``top_mixed_one_id_*``). A read is not allocated
+while an earlier write burst of its ID still has lines to allocate, so each
+read burst starts its memory latency late. With relaxed writes the full
+build's R falls to 55 to 61% (``top_mixed_relaxed_*_full``). The data-out
+channel is then nearly full of write-backs, some granted relaxed writes wait
+over 300 cycles for theirs while the median is 99, and the reads of their
+list wait for them at their ordering point. With reads and writes on two IDs
+both buses run at 98 to 100% (``top_mixed_two_ids_*``).
+
+The requirements give no figure for mixed traffic. The one-ID and relaxed
+tests fail below 90% on either bus and are listed in
+``dv/known_issues.list``. The figure of every mixed
+test is in the verification plan, section Targets.
+
+File sizes
+~~~~~~~~~~
+
+``iocb_top.v`` (1,393 lines) is not split, because it holds only the wiring
+of the eleven units. Eight other files have 608 to 1,116 lines
+(``wc -l rtl/*.v``). A rough count that leaves out port lists, declarations
+and port connections found no more than about 320 lines of logic in any of
+them, so they are not split further. That count was made while the ordering
+table had 811 lines, before the two-step unlink brought it to 1,116, and has
+not been repeated.

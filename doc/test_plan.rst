@@ -2250,11 +2250,14 @@ top_atomic_cpu_writers   the old value is taken at the    the model keeps the ol
 Not covered yet
 ---------------
 
-* The read tracker and the reorder unit have no testbench of their own.
+* The read tracker and the reorder unit have no testbench of their own, and
+  the common round-robin picker (``iocb_rr_picker``) is exercised only
+  through the units that use it.
 * M06 and M07 of the mutant table are waived and M12 is proved equivalent.
   The table holds the 30 rows of the requirements, but 18 of them are in
   control logic, not half, because a draw of one row always takes a control
-  line. The lines of M01 and M02 went with the registered allocation
+  line, and most rows that replaced lines which had gone were drawn one at a
+  time. The lines of M01 and M02 went with the registered allocation
   pipeline, and M35 and M36 were drawn in their place. The line of M35, a
   group copy of the pending unlink, went when the copies became
   ``iocb_copy_reg`` instances, so M35 left the table. M37 was drawn in its
@@ -2284,6 +2287,9 @@ Not covered yet
   tracker retires at most once and only after its allocation, not that
   every allocated tracker retires, and it does not show that every line of
   a burst gets its own tracker.
+* The slot-order wait of the old snoop engine, a parked snoop answered after
+  24 cycles, was found by a deeper bounded run of the snoops task and is
+  reproduced by ``snoop_engine_directed_small``, but by no top-level test.
 * The read proof runs the read tracker alone, at 10-bit addresses and with
   the line data, masks, homes and report fields held at zero. It shows that
   a read tracker is freed at most once per allocation, not that it is freed
@@ -2299,6 +2305,26 @@ Not covered yet
   hold. The commit selection proof shows this only for cycles in which the
   reserved write-back path is free, and that this path is always free at
   the top level is not proved.
+* The scoreboard accepts for a read any write accepted before its first R
+  beat, where the specification bounds it by the arrival of the read's final
+  data or its ordering point. The reference model accepts a snoop release up
+  to four cycles after the older commit, where the specification allows none
+  once the write may commit. The tests of those cases (``top_younger_*``,
+  ``top_chain_snoop_*``) check the exact rule themselves, and the other
+  checks were not tightened.
+* The leave stage case in which a new write is linked behind a row whose
+  successor leaves in the same cycle has no directed test. It is covered by
+  the commit order proof.
+* Some meetings cannot be placed by the port meeting tests. In
+  ``top_meet_snoop_grant`` the home's rules H3 and H5 keep a snoop and a
+  grant of one line apart, so snoops aimed 0 to 4 cycles after a GRANT all
+  land at +5, and a hold is seen only while the bridge is down to its
+  reserved data credits. Two write-backs never share a cycle, so in
+  ``top_meet_read_commit`` a read's ordering point and another write's commit
+  are at least one cycle apart. Near the commit, ``top_meet_snoop_commit``
+  accepts a hold or a release.
+* The stress fill phases leave out barriers, narrow and WRAP bursts and AXI
+  backpressure, which the other phases carry (see Stress and regression).
 * The maintenance order check matches a request to the oldest waiting burst
   of its line that it suits, so an early request for a younger burst of the
   same line can go unseen.
@@ -2309,4 +2335,10 @@ Not covered yet
   copies it leaves.
 * Of the seven newer directed tests, only top_burst_order runs at the full
   build, and none is in the regression seed list.
+* Most directed tests run at the small and mid builds only.
+* No directed test expects a clean ATOMIC_RESULT for a poisoned AW to a clean
+  line.
+* The home of the Murphi message model always waits for GRANT_ACK before a
+  snoop, so the case in which the write-back ends that wait (H3) is checked
+  only at the top level (Protocol models, section Decisions).
 * The two cover points listed in ``dv/coverage_exclusions`` are never hit.

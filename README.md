@@ -75,28 +75,25 @@ tiling. The top module is `iocb_top`. Software sees the block through
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
-yices and bitwuzla, Python 3, and rumur for the protocol models. Synthesis and layout use
-the OpenROAD flow scripts for ASAP7, and the check from X uses Icarus
-Verilog. The test command is
+yices and bitwuzla, Python 3, and rumur for the protocol models. Synthesis
+and layout use the OpenROAD flow scripts for ASAP7, and the check from X uses
+Icarus Verilog. The test command is
 
 ```
 make -j$(nproc) mutants test lint elab coverage formal
 ```
 
-- `lint` runs Verilator `-Wall` and slang on each build. The waivers are the
-  file-wide UNUSEDPARAM waiver of the shared `IOCB_*` definitions in
-  `rtl/iocb_waivers.vlt` and seven inline UNUSEDSIGNAL waivers in the RTL,
-  each with its reason beside it.
-- `test` runs every test in `dv/tests.list` and ends with a line
-  `N passed, N failed`. Tests listed in `dv/known_issues.list` are reported
-  as KNOWN and do not fail the target. Every test binary is built with line,
-  branch and user coverage.
+- `lint` runs Verilator `-Wall` and slang on each build. Its waivers are the
+  file-wide UNUSEDPARAM waiver in `rtl/iocb_waivers.vlt` and seven inline
+  UNUSEDSIGNAL waivers in the RTL, each with its reason beside it.
+- `test` runs every test in `dv/tests.list`, with line, branch and user
+  coverage, and ends with a line `N passed, N failed`. Tests listed in
+  `dv/known_issues.list` are reported as KNOWN and do not fail the target.
 - `elab` has Yosys read each build and fails on any latch, combinational
   loop, undriven or multiply driven net.
 - `mutants` runs each row of `dv/mutants.tsv` (one-line faults planted in a
-  copy of the RTL) in its own copy of the tree and fails unless the test
-  named in the row catches it, or the row is proved equivalent or waived
-  with a reason.
+  copy of the RTL) and fails unless the test named in the row catches it, or
+  the row is proved equivalent or waived with a reason.
 - `coverage` merges the coverage data of the test runs and fails below 90%
   of the RTL's line or branch points, or on a cover point of the test plan
   that no run hits and `dv/coverage_exclusions` does not list.
@@ -111,56 +108,46 @@ from Debian packages when they are missing (as root or through sudo). It
 stops with an error when slang, bitwuzla or sby is not on the PATH, when
 Yosys has no `read_slang` command or when Verilator is older than 5, and
 then runs these six targets with one job per core. On a clean clone of
-commit a6fbe42 with an empty HOME it passed in 23 minutes on 8 cores that were also running synthesis: 288 tests passed
-and 0 failed with 26 reported as KNOWN, 26 mutants were killed, 1 proved
-equivalent and 2 waived, all 10 proofs passed with all 29 planted faults
-caught, and coverage passed. Of the commits after it, only the one that
-adds mutant M37 changes what these targets run, and M37 was run on its own.
+commit a6fbe42 with an empty HOME it passed in 23 minutes on 8 cores that
+were also running synthesis: 288 tests passed and 0 failed with 26 reported
+as KNOWN, 26 mutants were killed, 1 proved equivalent and 2 waived, all 10
+proofs passed with all 29 planted faults caught, and coverage passed. Of the
+commits after it, only the one that adds mutant M37 changes what these
+targets run, and M37 was run on its own.
 
 These targets run outside CI:
 
 - `make model` checks the two Murphi protocol models in about four minutes
   (see Protocol models, section Results).
-- `make regress` runs the 308 runs of the seed list `dv/regress.list` and
-  ends with `N passed, N failed`. The stress, random, litmus, atomic random,
-  CPU writer, observer and home snoop tests run at every build, the litmus
-  share test and the six port meeting tests at the small and mid builds, and
-  the shared-window random test at the small build only.
-- `make synth-mid` and `make synth-full` run the synthesis step of the stock
-  OpenROAD flow for ASAP7 hierarchically, with Yosys's own Verilog reader,
-  and time the netlist with OpenSTA at the slow corner (report in
-  `build/synth/<build>/report.txt`, with cells, flops and macros of each unit
-  and the worst path of each unit). `make synth-small` does the same for the
-  small build, and `SYNTH_HIERARCHICAL=0` on the command line gives a flat
-  netlist. `make synth-unit-<build>-<unit>` synthesizes one unit alone with
-  every port budgeted 600 ps in and out.
-- `make pnr-<unit>` lays out one unit with the stock flow from
-  `syn/config.mk` and `syn/iocb_top.sdc`, at the size given by its row in
-  the Makefile, and `syn/pnr_report.sh` fails the run on an unrouted net, a
-  DRC violation, negative setup or hold slack at the WC and BC corners, or a
-  missing or stale report, section or figure. `make pnr` runs every unit in
-  turn. The block is laid out unit by unit because the mid build alone has
-  over 170,000 cells (`make synth-mid`). Every unit is laid out at the mid
-  build, the largest build at which each unit stays under the 60,000 cells
-  we allow a run (the ordering table has 44,330 cells there with
-  `make synth-mid` and 532,098 at the full build with `make synth-full`). The
-  top has no run of its own, because it holds no logic, only the wiring
-  between the units.
+- `make regress` runs the 308 runs of `dv/regress.list` and ends with
+  `N passed, N failed`. The stress, random, litmus, atomic random, CPU
+  writer, observer and home snoop tests run at every build, the litmus share
+  test and the six port meeting tests at the small and mid builds, and the
+  shared-window random test at the small build only.
+- `make synth-<build>` synthesizes a build for ASAP7 with its units kept and
+  times it with OpenSTA at the slow corner, and writes the cells, flops,
+  macros and worst path of each unit to `build/synth/<build>/report.txt`.
+  `make synth-unit-<build>-<unit>` synthesizes one unit alone with every
+  port budgeted 600 ps (see Microarchitecture, section Timing at 450 MHz).
+- `make pnr-<unit>` lays out one unit at the build and utilization of its
+  row in the Makefile, and `make pnr` lays out every unit in turn.
+  `syn/pnr_report.sh` fails a run on an unrouted net, a DRC violation,
+  negative setup or hold slack at WC or BC, or a missing or stale report
+  (see Microarchitecture, section Layout).
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
   (`gate-test`) and checks in Icarus that the netlist, started from X, leaves
   reset with every control output known (`gate-reset`).
 
 ## Documents
 
-- `doc/interface.rst`: the specification of everything seen at the ports and
-  registers.
-- `doc/architecture.rst`: the microarchitecture as built, with the synthesis
-  and layout figures.
-- `doc/protocol_models.rst`: the protocol models and what they found.
-- `doc/design_review.rst`: review findings, their fixes and the tests that
-  cover them.
-- `doc/test_plan.rst`: the verification plan, with the coverage figures per
-  unit, the formal proofs and their assumptions.
+- Interface specification (`doc/interface.rst`), everything seen at the
+  ports and registers.
+- Microarchitecture (`doc/architecture.rst`), the design as built, with the
+  synthesis and layout figures and the known limitations.
+- Protocol models (`doc/protocol_models.rst`) and what they found.
+- Design review (`doc/design_review.rst`), its findings, fixes and tests.
+- Verification plan (`doc/test_plan.rst`), with the tests, coverage by unit,
+  formal proofs and what is not covered yet.
 
 ## Measured results
 
@@ -193,26 +180,8 @@ this release.
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 104 s, faults F16 to F21 caught | `make formal-proof-owner` |
 | Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
 
-The proofs and their reach are in the test plan. Credit counters, snoop
-credit conservation with the 24-cycle snoop answer bound and the oldest-first
-answer of parked snoops, one hold per write, commit selection (a write
-commits only while granted, is never released while it may commit, and
-commits within a stated bound), the B order and count of the B table, and
-the R beats of a burst (each beat of a started burst with its ID, RLAST on
-exactly beat AxLEN + 1) are proved without a bound by k-induction. So are
-exclusive ownership on the whole write tracker with the snoop engine (no two
-trackers hold one line, a tracker holds its line only from a grant until its
-write-back or release, and a write-back, reserved write-back or release goes
-only with a held line), the life of a write tracker (allocated only when
-unused, retired at most once, freed only after its retire, one B
-contribution per retire), against a home model that follows the home
-obligations, commit order in the ordering table, and the life of a read
-tracker (allocated only when unused, by the entry the allocation names, in
-exactly one of the free list, its head and use, freed at most once per
-allocation and only after its release). The read ordering
-point (a read reaches it only after every older write of its list has
-retired, and a relaxed read at once) is a bounded proof at depth 8, with a
-depth-12 run outside CI that has not been run to completion.
+The proofs, their assumptions and their reach are described in the
+Verification plan, section Formal proofs.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
 |---|---|---|---|---|---|---|
@@ -221,16 +190,12 @@ depth-12 run outside CI that has not been run to completion.
 
 Both builds were synthesized at commit a6fbe42, side by side on a machine
 shared with a test run. Cells by unit of the mid build (`make synth-mid`):
-ordering table 44,330, write tracker 37,824, read tracker 27,966, response reorder 21,568,
-front end 14,061, fabric port 12,214, snoop engine 5,028, APB registers
-4,794, address map 4,111, error unit 3,034, maintenance and atomics 2,929,
-top glue 25. The full build meets the clock and falls 4.7 ps short of the
-333 ps aim, on a path from the write tracker's device turn through its
-commit decision into the maintenance unit. The units alone at the full
-build, each with the speed script and every port budgeted 600 ps (`make
-synth-unit-full-<unit>`), are listed with their worst paths in
-Microarchitecture, section Timing at 450 MHz, and summed up under Known
-issues.
+ordering table 44,330, write tracker 37,824, read tracker 27,966, response
+reorder 21,568, front end 14,061, fabric port 12,214, snoop engine 5,028,
+APB registers 4,794, address map 4,111, error unit 3,034, maintenance and
+atomics 2,929, top glue 25. The units alone at the full build
+(`make synth-unit-full-<unit>`) are listed with their worst paths in
+Microarchitecture, section Timing at 450 MHz.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL and SDC | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -246,20 +211,15 @@ issues.
 | read tracker | mid, 40% | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,479 violations at 50%) at the time limit of these runs; after global routing +253.2 ps setup and +14.8 ps hold (BC) |  | 9 |  |  |  |  | `make pnr-read_tracker` |
 | ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
 
-Every run with figures passed `syn/pnr_report.sh`: every net routed, no
-router DRC violation, and no negative setup or hold slack at WC or BC. The
-worst hold slack is the worst over both corners, marked (WC) where it fell
-at WC. Run times are the sums of the flow's step times with two threads, on
-a machine shared with synthesis, tests and other layout runs. 22c6362 is
-the SDC of this release, in which every port delay is taken from the clock
-arrival at one flop of the unit (see Known issues). The fabric port and the
-front end were laid out with the step before it (adcc1ef), whose outputs
-were still timed from the ideal edge. Timed with OpenSTA on those routed
-layouts under the present SDC, they have +571.3 and +232.7 ps of setup and
-the same worst hold, so they were not run again. The maintenance unit's RTL
-gained its kept device queue copies after its run. The tracker runs were
-made on a merge of the layout commit with the tracker RTL that is in this
-release.
+Every run with figures passed `syn/pnr_report.sh`. The hold figure is the
+worst over both corners, marked (WC) where it fell at WC, and run times are
+the sums of the flow's step times with two threads on a shared machine.
+22c6362 is the SDC of this release (see Microarchitecture, section Layout).
+The fabric port and the front end were laid out with the step before it
+(adcc1ef), and OpenSTA on those routed layouts under the present SDC gives
++571.3 and +232.7 ps of setup and the same worst hold, so they were not run
+again. The maintenance unit's RTL gained its kept device queue copies after
+its run, and the tracker runs used the tracker RTL of this release.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
@@ -269,7 +229,9 @@ release.
 The gate-level runs used the small-build netlist of commit a6fbe42 from `make
 synth-small` (106,212 cells and 26 register-file macros, ABC speed script,
 +496.7 ps before placement), with the project's own models of the macros.
-The RTL has not changed since.
+The RTL has changed since only in 034a079, which moves the assignment of
+`atomic_sent_valid` from the top into the fabric port and has not been run
+at gate level.
 
 `make regress` was not run on this release. Its last run, on the previous
 release, passed all 308 runs of `dv/regress.list`.
@@ -280,138 +242,35 @@ Each line is a missing feature, a gap in the tests, a weakness found by
 reading, or a point that is not met. The tests that fail are listed in
 `dv/known_issues.list` and reported as KNOWN by `make test`.
 
-- A read can wait for a write accepted after it, against the specification
-  (Read ordering point and replay, and the table of requests that meet).
-  An ID reads line X, then writes line Y and then line X. The write of X
-  asks for ownership while the read of X is still at the home, the home
-  grants it and then holds the read by H4 until the bridge writes X back,
-  and that write-back waits in stream order behind the write of Y. So the
-  read completes only after the home answers the write of Y. The
-  `top_read_younger_grant_*` and `top_hold_*` tests and every
-  `top_younger_*` test but `_write_rate` and `_reset` fail on it, and
-  `top_sweep_frontier_full` failed on it once.
-  A fix that keeps a write's ownership request back while an older read of
-  its ID and line has no final data was built and taken out again before
-  this release. To have the older reads reach the ordering table first it
-  let a write burst wait at the AW head for older read bursts of its ID,
-  which deadlocked a store-and-forward master whose read burst has more
-  lines than there are free read trackers (`top_periph_store_forward_*`).
-  Without that wait, `top_litmus_share_*` and `top_case_p6_*` still failed
-  with the hold, and the cause was not found in time. A posted write must
-  never wait for a read at the AW head, so a rework has to hold the
-  ownership request rather than the AW.
-- Timing. Every unit meets the clock alone at the full build with the ABC
-  speed script (`make synth-unit-full-<unit>`, every port budgeted 600 ps).
-  The ordering table is at +276.2 ps, from -3,972.5 ps: the unlink of a
-  retired write now takes two steps, with the leaving row's fields
-  registered per group of 16 rows, each group steps the link answer from
-  its own copies, and `rt_alloc_order_point` leaves registers. The read
-  tracker is at +131.6 ps with the own-commit and ATOMIC lines copied per
-  group of 16 entries, the write tracker at +336.6 ps with its commit picker
-  run twice, and the maintenance unit at +1,065.8 ps. The others are
-  unchanged: front end +363.7, fabric port +589.4, snoop engine +339.2,
-  address map +402.0, APB registers +635.0, error unit +1,048.5 and reorder
-  unit +394.7 ps. The ordering table and the read tracker stay below the
-  333 ps aim. The read tracker's worst path takes the device turn
-  (`dev_go_index`) through an entry's request, the request picker and its
-  encoder, and a per-group copy of the device turn would change the ports
-  with the maintenance unit, which was not tried. The whole builds meet the
-  clock: the mid build has +425.8 ps (`make synth-mid`) and the full build
-  +328.3 ps with the ABC area script (`make synth-full`), 4.7 ps short of
-  the aim, on a path from the write tracker's device turn through its commit
-  decision into the maintenance unit's go index.
-  - The kept unit boundaries cost slack on paths between units, because ABC
-    maps each kept module without the timing of its inputs. A flat run of an
-    earlier mid RTL had 844 ps more worst slack than the hierarchical one,
-    but it gives no figures by unit, and the full build has not been run
-    flat.
-  - The whole full build is mapped with the ABC area script, because its
-    speed run was still in ABC after 53 minutes. The mid and small builds use
-    the speed script, and so does a unit synthesized alone at any build
-    (`make synth-unit-<build>-<unit>`).
-  - Every per-group copy of a broadcast is an instance of `iocb_copy_reg`,
-    which keeps its boundary, because Yosys merged plain copies inside one
-    module back into one register. The netlists of the units alone keep all
-    148 copy instances of the ordering table (3,788 flops), 16 groups of 174
-    flops in the read tracker, 8 groups of 25 in the write tracker and 24
-    groups of 17 in the maintenance unit.
-- Layout, so there is no release 1.0. Eight of the eleven units pass `make
-  pnr-<unit>` at the mid build: the maintenance unit (on RTL before its last
-  change), APB registers, address map, snoop engine, error unit, fabric
-  port, front end and reorder unit. The write and read trackers passed the
-  clock tree step and global routing and were stopped in their first
-  detailed routing pass, the write tracker when its router reached 11.8 GB
-  of the machine's 24 GB, the read tracker at the end of the time given to
-  the runs. The ordering table, 44,330 cells at the mid build (`make
-  synth-mid`), has not been laid out. These are the second attempts of the
-  units that had failed, so the misses are listed here with their best figures, those of the table.
-  - Hold at the clock tree step is fixed in the SDC. The earlier minimum
-    input delay of 150 ps from the ideal edge did not follow a unit's own
-    clock tree, and hold repair ran out of buffers on the front end and the
-    write tracker. Every port delay is now taken from the clock arrival at
-    one flop of the unit (`set_input_delay -reference_pin`, the first flop
-    by name), with 600 ps maximum and 50 ps minimum, for inputs, reset and
-    outputs alike. That arrival follows the unit's tree at WC and at BC.
-    No unit without macros then needed hold repair at the clock tree step,
-    and the fabric port, which took 1,928 hold buffers there before, took
-    none. The read tracker repaired 391 endpoints there with 644 buffers. Skew between the trees of
-    two units is not seen this way and must be kept small by the assembly.
-  - On the write tracker, hold repair after the clock tree step added 3,410
-    buffers to the write data pins of its register-file macros, whose
-    library hold time is 50 ps, and after global routing one such pin was
-    still at -4.2 ps at BC, where the macro clock has a 277 ps slew.
-  - Detailed routing sets the run time, 48 of the front end's 58 minutes.
-    A tracker or the ordering table at the mid build needs several hours and
-    10 GB or more, which was not available beside the other runs.
-  - The top is not laid out. It holds no logic, and the wiring between the
-    units would be placed by an assembly of the laid-out units as
-    blocks, which has not been tried.
-  - The flow warns that the BC Liberty files lack the XOR, XNOR and half adder
-    timing groups, and how OpenSTA times those arcs at BC was not checked.
-- Mixed read and write traffic of one ID runs below line rate on R. With
-  AR and AW bursts of one ID alternating, the full build moves 98% of the W
-  bus but 74 to 75% of the R bus (`top_mixed_one_id_*`), because a read is
-  not allocated while an earlier write burst of its ID still has lines to
-  allocate, so each read burst starts its memory latency late. With relaxed
-  writes the full build's R falls to 55 to 61% (`top_mixed_relaxed_*_full`):
-  the data-out channel is nearly full of write-backs, some granted relaxed
-  writes wait over 300 cycles for theirs while the median is 99, and the
-  reads of their list wait for them at their ordering point. With reads and
-  writes on two IDs both buses run at 98 to 100% (`top_mixed_two_ids_*`).
-  The requirements give no figure for mixed traffic. These tests fail below
-  90% on either bus and are listed as known issues.
-- Test checks looser than the specification. The scoreboard accepts for a
-  read any write accepted before its first R beat, where the specification
-  bounds it by the arrival of the read's final data or its ordering point,
-  and the reference model accepts a snoop release up to four cycles after
-  the older commit, where the specification allows none once the write may
-  commit. The tests of those cases (`top_younger_*`, `top_chain_snoop_*`)
-  check the exact rule themselves, and the others were not tightened. The
-  leave stage case in which a new write is linked behind a row whose
-  successor leaves in the same cycle has no directed test, and is covered
-  by the commit order proof.
-- `iocb_top.v` (1,393 lines) is not split, because it holds only the wiring
-  of the eleven units. Eight other files have 608 to 1,116 lines, but by a
-  rough count that leaves out port lists, declarations and port connections
-  none has more than about 320 lines of logic, so they are not split
-  further.
-- Formal reach. The read ordering proof is bounded at depth 8 in CI, which
-  does not reach the ordering point of a read behind a write tracker
-  allocated again, because induction with our helper assertions did not
-  finish and each bounded step past 7 takes minutes. The depth-12 run
-  (`make formal-deep-readorder`) passed steps 0 to 7 and was stopped after
-  step 8 had run for more than 30 minutes. The read
-  tracker proof shows that a read tracker is freed at most once, not that
-  it is freed at all.
-  The ownership proof shows that a write tracker retires at most once and is
-  freed only after its retire, not that it retires at all, and it does not
-  prove that each line of a burst has its own tracker. The port proof
-  assumes that a held write commits within 12 cycles, which the commit proof
-  shows only while the reserved write-back path is free. The slot-order wait
-  that the old snoop engine allowed (a parked snoop answered after 24
-  cycles) was found by a deeper bounded proof and is reproduced by a unit
-  test, not a top-level test.
-- A device access gets its turn two cycles after it is allocated into an
+- A read can wait for a write of its ID accepted after it, against the
+  specification, because the home holds the read until the younger write of
+  its line is written back, and that write-back waits in stream order (see
+  Microarchitecture, section Known limitations).
+- The ordering table (+276.2 ps) and the read tracker (+131.6 ps) alone and
+  the whole full build (+328.3 ps) stay below the 333 ps aim at the full
+  build, on paths from the link stage and from the device turn (see
+  Microarchitecture, section Known limitations).
+- Layout is not finished, so there is no release 1.0. Eight of the eleven
+  units pass `make pnr-<unit>`, the trackers were stopped in detailed
+  routing for want of memory and time, and the ordering table has not been
+  laid out (see Microarchitecture, section Known limitations).
+- Mixed reads and writes of one ID reach only 74 to 75% of the R bus at the
+  full build, because a read is not allocated while an earlier write burst
+  of its ID still has lines to allocate (see Microarchitecture, section
+  Known limitations).
+- The scoreboard and the reference model accept some read data and snoop
+  releases that the specification forbids, because only the tests of those
+  cases check the exact rule and the other checks were not tightened (see
+  Verification plan, section Not covered yet).
+- `iocb_top.v` (1,393 lines) and eight files of 608 to 1,116 lines are not
+  split, because the top is only wiring and a rough count, not repeated
+  since the ordering table grew, found about 320 lines of logic at most in
+  the others (see Microarchitecture, section Known limitations).
+- Formal reach is limited. The read ordering proof is bounded at depth 8,
+  because its induction did not finish, and no proof shows that every
+  tracker retires or is freed (see Verification plan, section Not covered
+  yet).
+- A device access gets its turn two cycles after its allocation into an
   idle queue, and a device write issues one cycle later again, because the
   write tracker registers its turn once more. No target covers device
   latency.
@@ -419,38 +278,30 @@ reading, or a point that is not met. The tests that fail are listed in
   decision off their read enables at the cost of read power.
 - An atomic AW stalls while `READ_TRACKERS - 1` read bursts wait, one earlier
   than an AR, because both may be taken in one cycle.
-- In the snoop and grant meeting test, the home's rules H3 and H5 keep a
-  snoop and a grant of one line apart, so targets 0 to +4 cycles after a
-  GRANT all land at +5, and a hold is seen only while the bridge is down to
-  its reserved data credits. Two write-backs never share a cycle, so a
-  read's ordering point and another write's commit are at least one cycle
-  apart. Near the commit, the test accepts a hold or a release.
+- The port meeting tests cannot place every meeting, because H3, H5 and one
+  write-back per cycle keep some events apart (see Verification plan,
+  section Not covered yet).
 - Mutants M06 and M07 are waived with their reasons in `dv/mutants.tsv`.
-- 18 of the 30 mutants are in control logic, not the half of the
-  requirements. A draw of one row always takes a control line, and most rows
-  that replaced lines which had gone were drawn one at a time.
-- Two cover points are listed in `dv/coverage_exclusions`: `snoop_miss_drain`
-  is masked by the busy flag and can never count, and no test fills the
-  normal write-back queue (`writeback_queue_full`).
+- 18 of the 30 mutants are in control logic, not half, because a draw of one
+  row always takes a control line (see Verification plan, section Not
+  covered yet).
+- Two cover points are listed in `dv/coverage_exclusions`, because
+  `snoop_miss_drain` is masked by the busy flag and can never count, and no
+  test fills the normal write-back queue (`writeback_queue_full`).
 - An atomic counts as committed at its timeout, so a home that answers after
   TIMEOUT may perform it after a younger write to the same line. TIMEOUT must
   be set above every home's atomic latency.
 - A locally completed atomic holds the AW channel until its own B handshake,
-  and while an atomic waits for its trackers no new read burst starts.
-- A timed-out read returns SLVERR only at its ordering point, so a read behind
-  a write that never commits never returns R.
+  and no new read burst starts while an atomic waits for its trackers (see
+  Microarchitecture, section Far atomics).
+- A timed-out read returns SLVERR only at its ordering point, so a read
+  behind a write that never commits never returns R.
 - A replay waits until the error report of the answer it replaces has gone,
   which can add latency while many reports are queued.
-- Test gaps: the stress fill phases leave out barriers, narrow and WRAP
-  bursts and AXI backpressure, which the other phases carry. The CLEAN and
-  INVALIDATE order check matches a request to the oldest waiting burst of
-  its line. Read lines with an error response are not checked against the
-  ordering point. An INVALIDATE with NOSNOOP or to a non-coherent region is
-  not checked for the CPU copies it leaves. Most directed tests run at the
-  small and mid builds only. No directed test expects a clean ATOMIC_RESULT
-  for a poisoned AW to a clean line. The Murphi message model's home always
-  waits for GRANT_ACK before a snoop, so the case where the write-back ends
-  that wait (H3) is checked only at the top level.
+- Some cases are not checked, among them barriers, narrow and WRAP bursts
+  and backpressure in the stress fill phases, which must fill the trackers,
+  and the full build in most directed tests (see Verification plan, section
+  Not covered yet).
 - The read tracker and the reorder unit have no unit testbench, and the
   common round-robin picker is exercised only through the units that use it.
 - Each mutant copy still builds its testbench from the start, which is most
