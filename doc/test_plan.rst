@@ -468,6 +468,20 @@ Tests
        for ownership after the READ_DATA, and the device write must leave
        after it. Both B of ID 2 must be OKAY. The ownership hold is not
        built, so both builds are listed as known issues.
+   * - error lines and the read ordering point
+     - top_read_error_order_small, _mid
+     - a one- or two-line read of ID 3 whose first line gets DATA_ERROR,
+       NONEXISTENT or PROTOCOL on READ_DATA, poison with POISON_SLVERR set,
+       or an error code on the COMPLETION of a CLEAN or an INVALIDATE, while
+       the home holds the grant of a write. When the write is on the read's
+       list (the ID list, the read's line, or the ID-and-tag list), no R beat
+       may be valid before its write-back, and a read of the write's line, a
+       CLEAN and an INVALIDATE may not be sent before it. When it is not
+       (relaxed read, another tag under ID-based ordering, another ID), the
+       read must end within 400 cycles while the write waits. For this test
+       the scoreboard checks the ordering point at the first beat of every
+       line that reached the fabric, error lines included. Two passes, the
+       second with AXI backpressure.
 
 Far atomics
 -----------
@@ -571,6 +585,18 @@ the third period.
        test fails unless some atomic found its line changed by a CPU write
        after its acceptance, which a model with old values fixed at
        acceptance gets wrong.
+   * - top_atomic_aw_poison_small, _mid
+     - every opcode and legal size, poisoned on AW, to a line that holds no
+       poison and has nothing injected, in a coherent region and in a
+       non-coherent one with no-snoop, with both settings of
+       ``CTRL.POISON_SLVERR``. The ATOMIC message must carry poison, and the
+       home answers a clean ATOMIC_RESULT. B and the R beat must be OKAY
+       with RUSER 0 and the old value, only the POISON_OUT count may rise
+       (by one), INT_STATUS must hold only its bit, and the log must hold
+       the line address, ID and tag. A read of the line and a second atomic
+       without AW poison must then see poison (RUSER set, or SLVERR), with
+       two POISON_IN and B OKAY. The reference model counts POISON_OUT for
+       every poisoned ATOMIC message.
 
 Corner cases of the requirements
 --------------------------------
@@ -1410,6 +1436,15 @@ test:
        of an INVALIDATE of the lines, which follows an older write of its
        stream in half of the rounds, every CPU read must miss and no line may
        be dirty in a CPU.
+   * - top_invalidate_attributes
+     - as top_invalidate_copies, with the INVALIDATE carrying NOSNOOP in a
+       coherent region, NONCOHERENT in a non-coherent region, both, or
+       NONCOHERENT from the default type. Each line must be requested once,
+       with those attributes and no DEVICE bit, and no beat of a line may be
+       valid before its COMPLETION. At the last R beat the home must list no
+       CPU copy and no dirty line, and every CPU read afterwards must miss.
+       Every fourth round sends CLEAN instead, whose dirty lines must be
+       collected by then.
    * - top_reset_held_snoop
      - the home gives one data credit above the reserve and returns none, so
        granted stream heads stay granted. A CPU steal snoops one of them and
@@ -2219,22 +2254,28 @@ by breaking its expectation or its stimulus in a scratch copy of the tree,
 never in the product, and running it once at the small build with its seed
 from ``dv/tests.list``. Every run failed, with the message given.
 
-=======================  ===============================  ===============================  ===================================
-Test                     Fault aimed at                   Broken in the copy               Failure seen
-=======================  ===============================  ===============================  ===================================
-top_burst_order          a later line of a burst commits  the model demands that no line   the first write-back of a burst
-                         before an earlier one            commits before a later line      (cycle 229)
-top_invalidate_copies    INVALIDATE leaves a CPU copy     the test sends CLEAN instead     a CPU hits its copy after the R
-top_clear_window         the error loses to a clear in    the window is one cycle shorter  an error one cycle before the clear
-                         its window                                                        is kept
-top_maintenance_order    CLEAN or INVALIDATE leaves       the model demands 4 cycles       a request in the cycle of the older
-                         before an older commit           after the last older commit      write-back
-top_reset_held_snoop     no reset meets a held snoop      reset 40 cycles after the snoop  0 of 8 resets with a held snoop
-top_read_device_order    R data before an older device    the COMPLETION counts 1,000      R data before its ordering point
-                         write has completed              cycles late
-top_atomic_cpu_writers   the old value is taken at the    the model keeps the old value    the ATOMIC_RESULT disagrees with
-                         AW's acceptance                  estimated at acceptance          the model
-=======================  ===============================  ===============================  ===================================
+==========================  ===============================  ===============================  ===================================
+Test                        Fault aimed at                   Broken in the copy               Failure seen
+==========================  ===============================  ===============================  ===================================
+top_burst_order             a later line of a burst commits  the model demands that no line   the first write-back of a burst
+                            before an earlier one            commits before a later line      (cycle 229)
+top_invalidate_copies       INVALIDATE leaves a CPU copy     the test sends CLEAN instead     a CPU hits its copy after the R
+top_clear_window            the error loses to a clear in    the window is one cycle shorter  an error one cycle before the clear
+                            its window                                                        is kept
+top_maintenance_order       CLEAN or INVALIDATE leaves       the model demands 4 cycles       a request in the cycle of the older
+                            before an older commit           after the last older commit      write-back
+top_reset_held_snoop        no reset meets a held snoop      reset 40 cycles after the snoop  0 of 8 resets with a held snoop
+top_read_device_order       R data before an older device    the COMPLETION counts 1,000      R data before its ordering point
+                            write has completed              cycles late
+top_atomic_cpu_writers      the old value is taken at the    the model keeps the old value    the ATOMIC_RESULT disagrees with
+                            AW's acceptance                  estimated at acceptance          the model
+top_atomic_aw_poison        AW poison reaches the R beat of  the test expects RUSER set       RUSER 0 on the R beat of the first
+                            a clean result                   after a clean result             poisoned atomic
+top_invalidate_attributes   NOSNOOP or NONCOHERENT spares    the home keeps CPU copies on an  CPU copies listed at the R of
+                            CPU copies                       INVALIDATE with either bit       round 0
+top_read_error_order        an error line leaves R before    the ordered reads of the first   RVALID in cycle 58 with the older
+                            its ordering point               case are sent relaxed            write-back in cycle 98
+==========================  ===============================  ===============================  ===================================
 
 Not covered yet
 ---------------
@@ -2284,11 +2325,8 @@ Not covered yet
 * The maintenance order check matches a request to the oldest waiting burst
   of its line that it suits, so an early request for a younger burst of the
   same line can go unseen.
-* Lines that return an error response are not checked against the read
-  ordering point.
-* The home model removes clean CPU copies on every INVALIDATE, so an
-  INVALIDATE with NOSNOOP or in a non-coherent region is not checked for the
-  copies it leaves.
-* Of the seven newer directed tests, only top_burst_order runs at the full
+* Of the ten newer directed tests, only top_burst_order runs at the full
   build, and none is in the regression seed list.
+* The scoreboard checks the ordering point of error lines only in
+  top_read_error_order. The other tests check it on lines with data.
 * The two cover points listed in ``dv/coverage_exclusions`` are never hit.

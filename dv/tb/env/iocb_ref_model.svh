@@ -513,6 +513,7 @@ class iocb_ref_model;
     record.sent_cycle = cycle;
     record.txn = txn;
     atomics_sent[int'(txn)] = record;
+    if (burst.poison) count_error(IOCB_ERR_POISON_OUT);
 
     if (opcode != record.atomic)
       return $sformatf("ATOMIC to line %h has opcode %0d, expected %0d for %s", line, opcode, record.atomic,

@@ -27,6 +27,7 @@ class iocb_scoreboard;
   iocb_read_expect  r_expect[int][$];
   int               r_burst_id = -1;    // ID of the R burst in progress
   int               b_cycle[int];       // B handshake of each atomic, by serial
+  bit               order_all_lines;    // lines with an error response wait for the ordering point too
 
   // Counts for the tests
   int writes_accepted;
@@ -153,7 +154,8 @@ class iocb_scoreboard;
       expect_r.op_seen = '0;
       expect_r.op_resp = resp;
       expect_r.op_user = user;
-      if (data_line(expect_r, op.line)) check_order_point(expect_r, op.line, cycle);
+      if (data_line(expect_r, op.line) || (order_all_lines && expect_r.local_resp == IOCB_RESP_OKAY))
+        check_order_point(expect_r, op.line, cycle);
     end else if (resp != expect_r.op_resp || user != expect_r.op_user) begin
       error($sformatf("cycle %0d: beat %0d of %s has resp %0d ruser %0d, other beats of its line %0d %0d",
                       cycle, expect_r.beat, burst.describe(), resp, user, expect_r.op_resp, expect_r.op_user));

@@ -123,6 +123,9 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "younger_reset": begin iocb_test_younger_reset test = new(env); return test; end
     "hold_link_wait": begin iocb_test_hold_link_wait test = new(env); return test; end
     "hold_device_region": begin iocb_test_hold_device_region test = new(env); return test; end
+    "atomic_aw_poison": begin iocb_test_atomic_aw_poison test = new(env); return test; end
+    "invalidate_attributes": begin iocb_test_invalidate_attributes test = new(env); return test; end
+    "read_error_order": begin iocb_test_read_error_order test = new(env); return test; end
     default: return null;
   endcase
 endfunction

@@ -679,3 +679,217 @@ class iocb_test_atomic_directed extends iocb_atomic_test;
     phase(timeout, "timeout");
   endtask
 endclass
+
+// POISONED AW TO A CLEAN LINE
+// Each atomic is poisoned on AW and goes to a line that holds no poison and
+// has nothing injected, so the home answers a clean ATOMIC_RESULT. B and the
+// R beat must be OKAY with RUSER 0 and the old value, whatever
+// CTRL.POISON_SLVERR says, and the only error is one POISON_OUT with the
+// line address, ID and tag. The home poisons the line after the operation,
+// also after a compare-and-swap that misses, so a read of the line and a
+// second atomic without AW poison must both see poison.
+class iocb_test_atomic_aw_poison extends iocb_atomic_test;
+  // Port observations of the case in progress
+  int         watch_id = -1;
+  bit [41:0]  watch_line;
+  int         atomic_messages;
+  bit         atomic_poison;
+  bit [8:0]   atomic_txn;
+  int         results;
+  bit         result_poison;
+  bit [1:0]   result_error;
+  int         b_count;
+  bit [1:0]   b_resp;
+  int         r_count;
+  bit [1:0]   r_resp;
+  bit         r_user;
+  bit [511:0] r_data;
+  int         cases;
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.atomic_latency_min = 10;
+    env.cfg.atomic_latency_max = 30;
+  endfunction
+
+  // PORT MONITOR
+  task monitor();
+    forever begin
+      @(negedge env.axi_vif.clk);
+      if (watch_id < 0) continue;
+      if (env.fabric_vif.m_fab_link_req && env.fabric_vif.m_fab_link_ack) begin
+        if (env.fabric_vif.m_fab_dat_valid && env.fabric_vif.m_fab_dat_opcode == IOCB_DAT_ATOMIC
+            && env.fabric_vif.m_fab_dat_addr == watch_line) begin
+          atomic_messages++;
+          atomic_poison = env.fabric_vif.m_fab_dat_poison;
+          atomic_txn = env.fabric_vif.m_fab_dat_txn;
+        end
+        if (env.fabric_vif.s_fab_dat_valid && env.fabric_vif.s_fab_dat_opcode == IOCB_DAT_ATOMIC_RESULT
+            && atomic_messages > 0 && env.fabric_vif.s_fab_dat_txn == atomic_txn) begin
+          results++;
+          result_poison = env.fabric_vif.s_fab_dat_poison;
+          result_error = env.fabric_vif.s_fab_dat_error;
+        end
+      end
+      if (env.axi_vif.bvalid && env.axi_vif.bready && int'(env.axi_vif.bid) == watch_id) begin
+        b_count++;
+        b_resp = env.axi_vif.bresp;
+      end
+      if (env.axi_vif.rvalid && env.axi_vif.rready && int'(env.axi_vif.rid) == watch_id) begin
+        r_count++;
+        r_resp = env.axi_vif.rresp;
+        r_user = env.axi_vif.ruser;
+        r_data = env.axi_vif.rdata;
+      end
+    end
+  endtask
+
+  function void watch(int id, bit [41:0] line);
+    watch_id = id;
+    watch_line = line;
+    atomic_messages = 0;
+    results = 0;
+    b_count = 0;
+    r_count = 0;
+  endfunction
+
+  task clear_errors();
+    env.apb.write(IOCB_REG_INT_STATUS, 32'((1 << IOCB_ERR_TYPES) - 1));
+    clear_log();
+    snapshot_counts();
+  endtask
+
+  task check_status(int kind, string what);
+    bit [31:0] status;
+    env.apb.read(IOCB_REG_INT_STATUS, status);
+    if (status != (32'd1 << kind))
+      env.fail($sformatf("%s: INT_STATUS is %h, expected only bit %0d", what, status, kind));
+  endtask
+
+  // Old value in the lanes of the S bytes at the address.
+  function bit [127:0] r_value(iocb_axi_burst burst);
+    bit [127:0] value = '0;
+    int lane = int'(burst.addr % env.bus_bytes);
+    for (int index = 0; index < burst.size_bytes(); index++)
+      value[8*index+:8] = r_data[8*((lane+index)%env.bus_bytes)+:8];
+    return value;
+  endfunction
+
+  function iocb_axi_burst poisoned_atomic(int id, bit [41:0] line, bit [3:0] opcode, int size);
+    int bytes = (opcode == IOCB_AXOP_ATOMIC_CAS) ? 2 << size : 1 << size;
+    int offset = bytes * int'($urandom_range(64 / bytes - 1, 0));
+    iocb_axi_burst burst = atomic_burst(id, {line, 6'(offset)}, opcode, size);
+    burst.poison = 1;
+    return burst;
+  endfunction
+
+  virtual task run();
+    bit [47:0] noncoherent_base = window(7);
+
+    no_backpressure();
+    env.wait_link();
+    env.set_region(0, noncoherent_base, noncoherent_base + 48'h3fff, IOCB_RTYPE_NONCOHERENT);
+    fork
+      monitor();
+    join_none
+
+    for (int slverr = 0; slverr <= 1; slverr++) begin
+      env.set_ctrl(IOCB_RTYPE_COHERENT, 1'(slverr));
+      for (int opcode = IOCB_AXOP_ATOMIC_ADD; opcode <= IOCB_AXOP_ATOMIC_CAS; opcode++) begin
+        int size_max = (opcode == IOCB_AXOP_ATOMIC_CAS) ? cas_size_max() : 3;
+        for (int size = 2; size <= size_max; size++) begin
+          for (int variant = 0; variant < 2; variant++) begin
+            int        id = (cases % 4) + 4;
+            bit [41:0] line = ((variant == 1 ? noncoherent_base : window(6)) >> 6) + 42'(2 * cases);
+            one_case(id, line, 4'(opcode), size, variant == 1, 1'(slverr));
+            cases++;
+          end
+        end
+      end
+    end
+    env.set_ctrl(IOCB_RTYPE_COHERENT, 1'b0);
+    watch_id = -1;
+    $display("atomic_aw_poison: %0d poisoned atomics to clean lines, each followed by a read and a second atomic",
+             cases);
+  endtask
+
+  task one_case(int id, bit [41:0] line, bit [3:0] opcode, int size, bit variant, bit slverr);
+    iocb_axi_burst first;
+    iocb_axi_burst read;
+    iocb_axi_burst second;
+    bit [511:0]    value;
+    bit [127:0]    expected = '0;
+    bit [1:0]      poison_resp = slverr ? IOCB_RESP_SLVERR : IOCB_RESP_OKAY;
+    int            counts[IOCB_ERR_TYPES];
+    string         where;
+
+    for (int word = 0; word < 16; word++) value[32*word+:32] = $urandom();
+    env.model.preload(line, value);
+    first = poisoned_atomic(id, line, opcode, size);
+    first.tag = 16'h0A00 + 16'(cases);
+    first.nosnoop = variant;
+    first.cas_match = (cases % 3 == 0);
+    where = $sformatf("poisoned %s, POISON_SLVERR %0d", first.describe(), slverr);
+    for (int index = 0; index < first.size_bytes(); index++)
+      expected[8*index+:8] = value[8*(int'(first.addr[5:0])+index)+:8];
+
+    // POISONED ATOMIC
+    clear_errors();
+    watch(id, line);
+    send_and_wait(first);
+    if (atomic_messages != 1 || !atomic_poison)
+      env.fail($sformatf("%s: %0d ATOMIC messages, poison %0d, expected one with poison", where, atomic_messages,
+                         atomic_poison));
+    if (results != 1 || result_poison || result_error != IOCB_FAB_OK) begin
+      env.fail($sformatf("%s: the home answered %0d ATOMIC_RESULT, poison %0d error %0d, so the clean case was not reached",
+                         where, results, result_poison, result_error));
+      return;
+    end
+    if (b_count != 1 || b_resp != IOCB_RESP_OKAY)
+      env.fail($sformatf("%s: %0d B, last resp %0d, expected one OKAY", where, b_count, b_resp));
+    if (r_count != 1 || r_resp != IOCB_RESP_OKAY || r_user)
+      env.fail($sformatf("%s: %0d R beats, resp %0d ruser %0d, expected one with OKAY and RUSER 0 after a clean result",
+                         where, r_count, r_resp, r_user));
+    else if (r_value(first) != expected)
+      env.fail($sformatf("%s: R old value %h, expected %h", where, r_value(first), expected));
+    foreach (counts[kind]) counts[kind] = 0;
+    counts[IOCB_ERR_POISON_OUT] = 1;
+    check_counts(counts, where);
+    check_log(IOCB_ERR_POISON_OUT, id, first.tag, {line, 6'h0}, where);
+    check_status(IOCB_ERR_POISON_OUT, where);
+    if (!env.home.line_poison(line)) env.fail($sformatf("%s: the home did not poison line %h", where, line));
+
+    // READ OF THE POISONED LINE
+    clear_errors();
+    watch(id, line);
+    read = line_burst(0, id, line, 1);
+    send_and_wait(read);
+    if (r_count != 64 / env.bus_bytes || r_resp != poison_resp || r_user == slverr)
+      env.fail($sformatf("%s: read after it has %0d beats, last resp %0d ruser %0d, expected %0d with resp %0d ruser %0d",
+                         where, r_count, r_resp, r_user, 64 / env.bus_bytes, poison_resp, !slverr));
+
+    // SECOND ATOMIC, AW CLEAN
+    watch(id, line);
+    second = atomic_burst(id, first.addr, opcode, size);
+    second.tag = first.tag;
+    send_and_wait(second);
+    if (results != 1 || !result_poison || result_error != IOCB_FAB_OK)
+      env.fail($sformatf("%s: the next atomic was answered %0d times, poison %0d error %0d, expected once with poison",
+                         where, results, result_poison, result_error));
+    if (atomic_messages != 1 || atomic_poison)
+      env.fail($sformatf("%s: the next atomic sent %0d ATOMIC messages, poison %0d", where, atomic_messages,
+                         atomic_poison));
+    if (b_count != 1 || b_resp != IOCB_RESP_OKAY)
+      env.fail($sformatf("%s: the next atomic got %0d B, last resp %0d, expected one OKAY", where, b_count, b_resp));
+    if (r_count != 1 || r_resp != poison_resp || r_user == slverr)
+      env.fail($sformatf("%s: the next atomic's R beat has resp %0d ruser %0d, expected %0d and %0d", where, r_resp,
+                         r_user, poison_resp, !slverr));
+    foreach (counts[kind]) counts[kind] = 0;
+    counts[IOCB_ERR_POISON_IN] = 2;
+    check_counts(counts, $sformatf("%s, read and next atomic", where));
+    check_status(IOCB_ERR_POISON_IN, $sformatf("%s, read and next atomic", where));
+  endtask
+endclass

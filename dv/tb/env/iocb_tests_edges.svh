@@ -698,3 +698,193 @@ class iocb_test_device_handover extends iocb_directed_test;
     $display("device_handover: %0d device accesses", env.model.device_accesses);
   endtask
 endclass
+
+// INVALIDATE WITH NO-SNOOP OR IN A NON-COHERENT REGION
+// An INVALIDATE removes every cached copy and makes memory current whatever
+// its attributes, so NOSNOOP and NONCOHERENT, which let a home skip CPU
+// snoops elsewhere, must not leave a CPU copy behind after the R. The lines
+// are in a non-coherent region, under a non-coherent default type, or
+// coherent with AxUSER nosnoop. Every fourth round sends CLEAN instead,
+// which must collect a dirty copy and may leave clean ones.
+class iocb_test_invalidate_attributes extends iocb_directed_test;
+  bit [47:0] region_base = 48'h0000_5000_0000;
+  bit [47:0] default_base = 48'h0000_6000_0000;
+
+  // Port observations of the round in progress
+  int        watch_id = -1;
+  bit [41:0] watch_lines[$];
+  bit [2:0]  expected_attr;
+  int        requests[bit [41:0]];
+  bit [41:0] request_line[int];         // by transaction ID
+  int        completion_cycle[bit [41:0]];
+  int        beat_valid;                // first cycle of RVALID for the beat in progress
+  int        beat_cycles[$];            // that cycle for every beat taken
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.cpu_latency_min = 1;
+    env.cfg.cpu_latency_max = 6;
+    env.cfg.own_latency_min = 5;
+    env.cfg.own_latency_max = 60;
+  endfunction
+
+  // PORT MONITOR
+  function bit watched(bit [41:0] line);
+    foreach (watch_lines[n]) if (watch_lines[n] == line) return 1;
+    return 0;
+  endfunction
+
+  task monitor();
+    forever begin
+      @(negedge env.axi_vif.clk);
+      if (watch_id < 0) continue;
+      if (env.fabric_vif.m_fab_link_req && env.fabric_vif.m_fab_link_ack) begin
+        bit [41:0] line = env.fabric_vif.m_fab_rreq_addr;
+        if (env.fabric_vif.m_fab_rreq_valid && watched(line)) begin
+          if (!(env.fabric_vif.m_fab_rreq_opcode inside {IOCB_REQ_CLEAN, IOCB_REQ_INVALIDATE}))
+            env.fail($sformatf("cycle %0d: line %h of the maintenance burst sent with opcode %0d", env.home.now, line,
+                               env.fabric_vif.m_fab_rreq_opcode));
+          if (env.fabric_vif.m_fab_rreq_attr != expected_attr)
+            env.fail($sformatf("cycle %0d: maintenance request of line %h has attributes %b, expected %b",
+                               env.home.now, line, env.fabric_vif.m_fab_rreq_attr, expected_attr));
+          if (env.fabric_vif.m_fab_rreq_allow_retry) requests[line]++;
+          request_line[int'(env.fabric_vif.m_fab_rreq_txn)] = line;
+        end
+        if (env.fabric_vif.s_fab_rsp_valid && env.fabric_vif.s_fab_rsp_opcode == IOCB_RSP_COMPLETION
+            && request_line.exists(int'(env.fabric_vif.s_fab_rsp_txn)))
+          completion_cycle[request_line[int'(env.fabric_vif.s_fab_rsp_txn)]] = env.home.now;
+      end
+      if (env.axi_vif.rvalid && int'(env.axi_vif.rid) == watch_id) begin
+        if (beat_valid < 0) beat_valid = env.home.now;
+        if (env.axi_vif.rready) begin
+          beat_cycles.push_back(beat_valid);
+          beat_valid = -1;
+        end
+      end
+    end
+  endtask
+
+  virtual task run();
+    int kept = 0;
+    int removed = 0;
+    int collected = 0;
+    int cleans = 0;
+
+    env.home.log_enable = 1;
+    env.wait_link();
+    env.set_region(2, region_base, region_base + 48'h7fff, IOCB_RTYPE_NONCOHERENT);
+    fork
+      monitor();
+    join_none
+
+    for (int round = 0; round < 32; round++) begin
+      int            id = round % 4;
+      int            count = 1 + round % 4;
+      int            kind = (round >= 24) ? 3 : round % 3;
+      bit            nosnoop = (kind == 0) || (kind == 2) || (kind == 3 && round % 2 == 1);
+      bit            noncoherent = (kind != 0);
+      bit            clean = (round % 4 == 3);
+      bit [41:0]     first;
+      iocb_axi_burst burst;
+      bit            dirty[$];
+      string         where;
+
+      if (round == 24) env.set_ctrl(IOCB_RTYPE_NONCOHERENT, 1'b0);
+      case (kind)
+        0: first = test_line(id, 8 * round);
+        1, 2: first = (region_base >> 6) + 42'(8 * round);
+        default: first = (default_base >> 6) + 42'(8 * round);
+      endcase
+      burst = line_burst(0, id, first, count);
+      burst.opcode = clean ? IOCB_AXOP_CLEAN : IOCB_AXOP_INVALIDATE;
+      burst.nosnoop = nosnoop;
+      burst.tag = 16'(round % 3);
+      where = $sformatf("round %0d, %s", round, burst.describe());
+      if (round % 6 == 5) random_backpressure();
+      else no_backpressure();
+
+      // CPU COPIES
+      for (int n = 0; n < count; n++) begin
+        bit [41:0]  line = first + 42'(n);
+        bit [511:0] data;
+        bit         hit;
+        dirty.push_back((round + n) % 3 == 2);
+        if (dirty[n]) begin
+          env.cpu[n % 2].write_line(line, random_line(), '1, 1);
+          continue;
+        end
+        foreach (env.cpu[cpu]) begin
+          env.cpu[cpu].read_cached(line, data, hit);
+          env.cpu[cpu].read_cached(line, data, hit);
+          if (!hit) env.fail($sformatf("cpu%0d missed on line %h right after keeping a copy", cpu, line));
+          else kept++;
+        end
+      end
+
+      // OLDER WRITE OF THE STREAM, THEN THE MAINTENANCE BURST
+      watch_lines.delete();
+      requests.delete();
+      request_line.delete();
+      completion_cycle.delete();
+      for (int n = 0; n < count; n++) watch_lines.push_back(first + 42'(n));
+      expected_attr = '0;
+      expected_attr[IOCB_ATTR_NOSNOOP_BIT] = nosnoop;
+      expected_attr[IOCB_ATTR_NONCOHERENT_BIT] = noncoherent;
+      beat_valid = -1;
+      beat_cycles.delete();
+      watch_id = id;
+      if (round % 2 == 1) env.send(line_burst(1, id, first + 42'(6), 1));
+      env.send(burst);
+      wait_r(burst);
+
+      // CHECKS AT THE LAST R BEAT
+      // The beats of a line wait for its own COMPLETION, not for those of
+      // the later lines.
+      for (int n = 0; n < count; n++) begin
+        bit [41:0] line = first + 42'(n);
+        int        beat = n * 64 / env.bus_bytes;
+        if (!requests.exists(line) || requests[line] != 1)
+          env.fail($sformatf("%s: line %h sent %0d first requests, expected one", where, line,
+                             requests.exists(line) ? requests[line] : 0));
+        else if (!completion_cycle.exists(line))
+          env.fail($sformatf("%s: R ended before the COMPLETION of line %h", where, line));
+        else if (beat >= beat_cycles.size())
+          env.fail($sformatf("%s: %0d R beats seen, none for line %h", where, beat_cycles.size(), line));
+        else if (beat_cycles[beat] < completion_cycle[line])
+          env.fail($sformatf("%s: RVALID of line %h in cycle %0d, before its COMPLETION in cycle %0d", where, line,
+                             beat_cycles[beat], completion_cycle[line]));
+        if (env.home.lines[line].dirty)
+          env.fail($sformatf("%s: line %h is still dirty in a CPU after the R", where, line));
+        else if (dirty[n])
+          collected++;
+        if (!clean && env.home.lines[line].cpu_copy != '0)
+          env.fail($sformatf("%s: the home still lists CPU copies %b of line %h after the R", where,
+                             env.home.lines[line].cpu_copy, line));
+      end
+      watch_id = -1;
+
+      // CPU READS AFTER THE R
+      for (int n = 0; n < count && !clean; n++) begin
+        bit [41:0] line = first + 42'(n);
+        if (dirty[n]) continue;
+        foreach (env.cpu[cpu]) begin
+          bit [511:0] data;
+          bit         hit;
+          env.cpu[cpu].read_cached(line, data, hit);
+          if (hit) env.fail($sformatf("%s: cpu%0d still hit its copy of line %h after the R", where, cpu, line));
+          else removed++;
+        end
+      end
+      if (clean) cleans++;
+      wait_quiet_bounded($sformatf("the end of round %0d", round));
+    end
+    env.set_ctrl(IOCB_RTYPE_COHERENT, 1'b0);
+    if (kept == 0 || removed == 0 || collected == 0 || cleans == 0)
+      env.fail("no copy was kept, removed or collected, or no CLEAN was sent");
+    $display("invalidate_attributes: %0d copies kept, %0d CPU misses after INVALIDATE, %0d dirty lines collected, %0d CLEAN rounds",
+             kept, removed, collected, cleans);
+  endtask
+endclass

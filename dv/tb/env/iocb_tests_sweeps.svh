@@ -1589,3 +1589,177 @@ class iocb_test_sweep_leave_link extends iocb_sweep_test;
                          second_line, requests[1].cycle, second_backs[0].cycle));
   endtask
 endclass
+
+// ERROR LINES AND THE READ ORDERING POINT
+// A read of ID 3 meets a write whose grant the home holds. Its first line
+// gets DATA_ERROR, NONEXISTENT or PROTOCOL on READ_DATA, poison under
+// CTRL.POISON_SLVERR, or an error code on the COMPLETION of a CLEAN or an
+// INVALIDATE. A second line, in half of the cases, is clean. The write is
+// older and on the read's list (ID list, the same line, or the ID-and-tag
+// list), or it is not on the read's list at all (relaxed read, another tag
+// under ID-based ordering, another ID). No R beat of an ordered read may be
+// valid before the write-back, and a read of the write's line may not be
+// sent before it. An unordered read must end while the write still waits.
+class iocb_test_read_error_order extends iocb_sweep_test;
+  localparam int HOLD = 40;
+  localparam int READ_ID = 3;
+
+  int watch_id = -1;
+  int first_r_valid;
+  int ordered_cases;
+  int unordered_cases;
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  task r_monitor();
+    forever begin
+      @(negedge env.axi_vif.clk);
+      if (watch_id >= 0 && env.axi_vif.rvalid && int'(env.axi_vif.rid) == watch_id && first_r_valid < 0)
+        first_r_valid = now();
+    end
+  endtask
+
+  static function string error_name(int error);
+    case (error)
+      0: return "DATA_ERROR";
+      1: return "NONEXISTENT";
+      2: return "PROTOCOL";
+      3: return "poison under POISON_SLVERR";
+      4: return "CLEAN with a COMPLETION error";
+      default: return "INVALIDATE with a COMPLETION error";
+    endcase
+  endfunction
+
+  static function string relation_name(int relation, int variant);
+    case (relation)
+      0: return "write of the ID to another line";
+      1: return "write of the ID to the line";
+      2: return "write of the ID and tag to another line";
+      default: case (variant)
+        0: return "relaxed read";
+        1: return "write of the ID on another tag";
+        default: return "write of another ID";
+      endcase
+    endcase
+  endfunction
+
+  virtual task run();
+    no_backpressure();
+    env.wait_link();
+    start_monitor();
+    env.scoreboard.order_all_lines = 1;
+    fork
+      r_monitor();
+    join_none
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int error = 0; error < 6; error++) begin
+        if (error == 3) env.set_ctrl(IOCB_RTYPE_COHERENT, 1'b1);
+        for (int relation = 0; relation < 4; relation++)
+          for (int variant = 0; variant < 2; variant++) begin
+            if (pass == 1) random_backpressure();
+            error_case(error, relation, (relation == 3) ? (variant + pass + error) % 3 : variant, 1 + variant);
+            no_backpressure();
+          end
+        if (error == 3) env.set_ctrl(IOCB_RTYPE_COHERENT, 1'b0);
+      end
+    end
+    watch_id = -1;
+    $display("read_error_order: %0d ordered and %0d unordered reads with an error line", ordered_cases,
+             unordered_cases);
+  endtask
+
+  task error_case(int error, int relation, int variant, int lines);
+    int            start = now();
+    bit [41:0]     group = fresh(3);
+    bit [41:0]     line = group + 1;
+    bit [41:0]     write_line = (relation == 1) ? line : group;
+    bit [1:0]      code = 2'(1 + (error + relation + variant) % 3);
+    bit            maintenance = (error >= 4);
+    iocb_axi_burst write;
+    iocb_axi_burst read;
+    port_event     write_back;
+    port_event     request;
+    string         where;
+
+    // INJECTION
+    case (error)
+      0, 1, 2: env.inject_read_error(line, 2'(error + 1));
+      3: env.inject_read_poison(line);
+      default: env.inject_completion_error(line, code);
+    endcase
+
+    // STREAMS
+    write = line_burst(1, (relation == 3 && variant == 2) ? 5 : READ_ID, write_line, 1);
+    read = line_burst(0, READ_ID, line, lines);
+    if (maintenance) read.opcode = (error == 4) ? IOCB_AXOP_CLEAN : IOCB_AXOP_INVALIDATE;
+    write.tag = 16'h0002;
+    read.tag = 16'h0002;
+    case (relation)
+      0: begin
+        write.ido = 1;
+        write.tag = 16'h0001;
+      end
+      2: read.ido = 1;
+      3: begin
+        read.relaxed = (variant == 0);
+        read.ido = (variant == 1);
+        write.tag = 16'h0001;
+      end
+      default: ;
+    endcase
+    where = $sformatf("%s, %s, %0d lines", error_name(error), relation_name(relation, variant), lines);
+
+    // WRITE WAITS FOR ITS GRANT
+    env.home.grant_line_at(write_line, NEVER);
+    env.send(write);
+    wait_port(PORT_WRITE_REQUEST, write_line, start, $sformatf("%s: the ownership request", where));
+    first_r_valid = -1;
+    watch_id = READ_ID;
+    env.send(read);
+    wait_accepted(read, start);
+
+    if (relation == 3) begin
+      bit done;
+      wait_id_count(PORT_R_LAST, READ_ID, start, 1, COMPLETION_BOUND, done);
+      if (!done)
+        env.fail($sformatf("%s: the read, which is not ordered after the write, did not end while the write waited",
+                           where));
+      env.home.grant_line_at(write_line, now() + 1);
+      wait_quiet_bounded($sformatf("the end of %s", where));
+      unordered_cases++;
+      return;
+    end
+
+    // ORDERED READ
+    if (relation != 1 && !maintenance)
+      wait_port(PORT_READ_DATA, line, start, $sformatf("%s: the READ_DATA of the error line", where));
+    env.wait_cycles(HOLD);
+    if (first_r_valid >= 0)
+      env.fail($sformatf("%s: RVALID in cycle %0d while the older write of line %h waits for its grant", where,
+                         first_r_valid, write_line));
+    request = first(PORT_READ_REQUEST, line, start);
+    if ((relation == 1 || maintenance) && request != null)
+      env.fail($sformatf("%s: line %h requested in cycle %0d while the older write waits for its grant", where, line,
+                         request.cycle));
+    env.home.grant_line_at(write_line, now() + 1);
+    wait_quiet_bounded($sformatf("the end of %s", where));
+
+    write_back = first(PORT_WRITE_BACK, write_line, start);
+    request = first(PORT_READ_REQUEST, line, start);
+    check_one_write_back(write_line, start, where);
+    if (write_back == null || request == null) begin
+      env.fail($sformatf("%s: the write-back or the read request is missing", where));
+      return;
+    end
+    if (first_r_valid < write_back.cycle)
+      env.fail($sformatf("%s: RVALID in cycle %0d, the older write committed in cycle %0d", where, first_r_valid,
+                         write_back.cycle));
+    if ((relation == 1 || maintenance) && request.cycle < write_back.cycle)
+      env.fail($sformatf("%s: line %h requested in cycle %0d, the older write committed in cycle %0d", where, line,
+                         request.cycle, write_back.cycle));
+    ordered_cases++;
+  endtask
+endclass

@@ -432,13 +432,10 @@ reading, or a point that is not met. The tests that fail are listed in
 - Test gaps: the stress fill phases leave out barriers, narrow and WRAP
   bursts and AXI backpressure, which the other phases carry. The CLEAN and
   INVALIDATE order check matches a request to the oldest waiting burst of
-  its line. Read lines with an error response are not checked against the
-  ordering point. An INVALIDATE with NOSNOOP or to a non-coherent region is
-  not checked for the CPU copies it leaves. Most directed tests run at the
-  small and mid builds only. No directed test expects a clean ATOMIC_RESULT
-  for a poisoned AW to a clean line. The Murphi message model's home always
-  waits for GRANT_ACK before a snoop, so the case where the write-back ends
-  that wait (H3) is checked only at the top level.
+  its line. Most directed tests run at the small and mid builds only. The
+  Murphi message model's home always waits for GRANT_ACK before a snoop, so
+  the case where the write-back ends that wait (H3) is checked only at the
+  top level.
 - The read tracker and the reorder unit have no unit testbench, and the
   common round-robin picker is exercised only through the units that use it.
 - Each mutant copy still builds its testbench from the start, which is most
