@@ -471,12 +471,13 @@ Tests
    * - error lines and the read ordering point
      - top_read_error_order_small, _mid
      - a one- or two-line read of ID 3 whose first line gets DATA_ERROR,
-       NONEXISTENT or PROTOCOL on READ_DATA, poison with POISON_SLVERR set,
-       or an error code on the COMPLETION of a CLEAN or an INVALIDATE, while
-       the home holds the grant of a write. When the write is on the read's
-       list (the ID list, the read's line, or the ID-and-tag list), no R beat
-       may be valid before its write-back, and a read of the write's line, a
-       CLEAN and an INVALIDATE may not be sent before it. When it is not
+       NONEXISTENT or PROTOCOL on READ_DATA (also as a device read), poison
+       with POISON_SLVERR set, or an error code on the COMPLETION of a CLEAN
+       or an INVALIDATE, while the home holds the grant of a write. When the
+       write is on the read's list (the ID list, the read's line, or the
+       ID-and-tag list), no R beat may be valid before its write-back, and a
+       read of the write's line, a CLEAN, an INVALIDATE and a device read may
+       not be sent before it. When it is not
        (relaxed read, another tag under ID-based ordering, another ID), the
        read must end within 400 cycles while the write waits. For this test
        the scoreboard checks the ordering point at the first beat of every

@@ -1592,20 +1592,22 @@ endclass
 
 // ERROR LINES AND THE READ ORDERING POINT
 // A read of ID 3 meets a write whose grant the home holds. Its first line
-// gets DATA_ERROR, NONEXISTENT or PROTOCOL on READ_DATA, poison under
-// CTRL.POISON_SLVERR, or an error code on the COMPLETION of a CLEAN or an
-// INVALIDATE. A second line, in half of the cases, is clean. The write is
-// older and on the read's list (ID list, the same line, or the ID-and-tag
-// list), or it is not on the read's list at all (relaxed read, another tag
-// under ID-based ordering, another ID). No R beat of an ordered read may be
-// valid before the write-back, and a read of the write's line may not be
-// sent before it. An unordered read must end while the write still waits.
+// gets DATA_ERROR, NONEXISTENT or PROTOCOL on READ_DATA (also as a device
+// read), poison under CTRL.POISON_SLVERR, or an error code on the
+// COMPLETION of a CLEAN or an INVALIDATE. A second line, in half of the
+// cases, is clean. The write is older and on the read's list (ID list, the
+// same line, or the ID-and-tag list), or it is not on the read's list at all
+// (relaxed read, another tag under ID-based ordering, another ID). No R beat
+// of an ordered read may be valid before the write-back, and a read of the
+// write's line, a maintenance request and a device read may not be sent
+// before it. An unordered read must end while the write still waits.
 class iocb_test_read_error_order extends iocb_sweep_test;
   localparam int HOLD = 40;
   localparam int READ_ID = 3;
 
   int watch_id = -1;
   int first_r_valid;
+  int device_index;
   int ordered_cases;
   int unordered_cases;
 
@@ -1628,7 +1630,8 @@ class iocb_test_read_error_order extends iocb_sweep_test;
       2: return "PROTOCOL";
       3: return "poison under POISON_SLVERR";
       4: return "CLEAN with a COMPLETION error";
-      default: return "INVALIDATE with a COMPLETION error";
+      5: return "INVALIDATE with a COMPLETION error";
+      default: return "device read with an error code";
     endcase
   endfunction
 
@@ -1650,15 +1653,18 @@ class iocb_test_read_error_order extends iocb_sweep_test;
     env.wait_link();
     start_monitor();
     env.scoreboard.order_all_lines = 1;
+    env.set_region(1, device_base, device_base + 48'h3fff, IOCB_RTYPE_DEVICE);
     fork
       r_monitor();
     join_none
 
     for (int pass = 0; pass < 2; pass++) begin
-      for (int error = 0; error < 6; error++) begin
+      for (int error = 0; error < 7; error++) begin
         if (error == 3) env.set_ctrl(IOCB_RTYPE_COHERENT, 1'b1);
         for (int relation = 0; relation < 4; relation++)
           for (int variant = 0; variant < 2; variant++) begin
+            // A write to a device line is a device write, which holds no grant.
+            if (error == 6 && relation == 1) continue;
             if (pass == 1) random_backpressure();
             error_case(error, relation, (relation == 3) ? (variant + pass + error) % 3 : variant, 1 + variant);
             no_backpressure();
@@ -1674,10 +1680,11 @@ class iocb_test_read_error_order extends iocb_sweep_test;
   task error_case(int error, int relation, int variant, int lines);
     int            start = now();
     bit [41:0]     group = fresh(3);
-    bit [41:0]     line = group + 1;
+    bit            device = (error == 6);
+    bit [41:0]     line = device ? device_line(device_index) : group + 1;
     bit [41:0]     write_line = (relation == 1) ? line : group;
     bit [1:0]      code = 2'(1 + (error + relation + variant) % 3);
-    bit            maintenance = (error >= 4);
+    bit            maintenance = (error == 4 || error == 5);
     iocb_axi_burst write;
     iocb_axi_burst read;
     port_event     write_back;
@@ -1688,7 +1695,11 @@ class iocb_test_read_error_order extends iocb_sweep_test;
     case (error)
       0, 1, 2: env.inject_read_error(line, 2'(error + 1));
       3: env.inject_read_poison(line);
-      default: env.inject_completion_error(line, code);
+      4, 5: env.inject_completion_error(line, code);
+      default: begin
+        env.inject_read_error(line, code);
+        device_index += 3;
+      end
     endcase
 
     // STREAMS
@@ -1734,14 +1745,14 @@ class iocb_test_read_error_order extends iocb_sweep_test;
     end
 
     // ORDERED READ
-    if (relation != 1 && !maintenance)
+    if (relation != 1 && !maintenance && !device)
       wait_port(PORT_READ_DATA, line, start, $sformatf("%s: the READ_DATA of the error line", where));
     env.wait_cycles(HOLD);
     if (first_r_valid >= 0)
       env.fail($sformatf("%s: RVALID in cycle %0d while the older write of line %h waits for its grant", where,
                          first_r_valid, write_line));
     request = first(PORT_READ_REQUEST, line, start);
-    if ((relation == 1 || maintenance) && request != null)
+    if ((relation == 1 || maintenance || device) && request != null)
       env.fail($sformatf("%s: line %h requested in cycle %0d while the older write waits for its grant", where, line,
                          request.cycle));
     env.home.grant_line_at(write_line, now() + 1);
@@ -1757,7 +1768,7 @@ class iocb_test_read_error_order extends iocb_sweep_test;
     if (first_r_valid < write_back.cycle)
       env.fail($sformatf("%s: RVALID in cycle %0d, the older write committed in cycle %0d", where, first_r_valid,
                          write_back.cycle));
-    if ((relation == 1 || maintenance) && request.cycle < write_back.cycle)
+    if ((relation == 1 || maintenance || device) && request.cycle < write_back.cycle)
       env.fail($sformatf("%s: line %h requested in cycle %0d, the older write committed in cycle %0d", where, line,
                          request.cycle, write_back.cycle));
     ordered_cases++;
