@@ -827,7 +827,8 @@ Checks
   bridge, younger writes and other streams included, and every CPU write
   seen more than two cycles earlier, since the home performs a CPU write
   only after the bridge has answered its SNP_INVALIDATE. Lines that return
-  an error response are not checked here.
+  an error response are checked against the ordering point only in
+  top_read_error_order, which turns that check on.
 * Commit order within a burst. The lines of a write burst without relaxed
   ordering commit in split order. Every write-back is checked against the
   earlier lines of its own burst, as it is against the older writes of its
@@ -2346,6 +2347,4 @@ Not covered yet
   same line can go unseen.
 * Of the ten newer directed tests, only top_burst_order runs at the full
   build, and none is in the regression seed list.
-* The scoreboard checks the ordering point of error lines only in
-  top_read_error_order. The other tests check it on lines with data.
 * The two cover points listed in ``dv/coverage_exclusions`` are never hit.
