@@ -2374,8 +2374,6 @@ Not covered yet
 * Of the ten newer directed tests, only top_burst_order runs at the full
   build, and none is in the regression seed list.
 * Most directed tests run at the small and mid builds only.
-* No directed test expects a clean ATOMIC_RESULT for a poisoned AW to a clean
-  line.
 * The home of the Murphi message model always waits for GRANT_ACK before a
   snoop, so the case in which the write-back ends that wait (H3) is checked
   only at the top level (Protocol models, section Decisions).
