@@ -474,6 +474,21 @@ Tests
        for ownership after the READ_DATA, and the device write must leave
        after it. Both B of ID 2 must be OKAY. The ownership hold is not
        built, so both builds are listed as known issues.
+   * - error lines and the read ordering point
+     - top_read_error_order_small, _mid
+     - a one- or two-line read of ID 3 whose first line gets DATA_ERROR,
+       NONEXISTENT or PROTOCOL on READ_DATA (also as a device read), poison
+       with POISON_SLVERR set, or an error code on the COMPLETION of a CLEAN
+       or an INVALIDATE, while the home holds the grant of a write. When the
+       write is on the read's list (the ID list, the read's line, or the
+       ID-and-tag list), no R beat may be valid before its write-back, and a
+       read of the write's line, a CLEAN, an INVALIDATE and a device read may
+       not be sent before it. When it is not
+       (relaxed read, another tag under ID-based ordering, another ID), the
+       read must end within 400 cycles while the write waits. For this test
+       the scoreboard checks the ordering point at the first beat of every
+       line that reached the fabric, error lines included. Two passes, the
+       second with AXI backpressure.
 
 Far atomics
 -----------
@@ -577,6 +592,18 @@ the third period.
        test fails unless some atomic found its line changed by a CPU write
        after its acceptance, which a model with old values fixed at
        acceptance gets wrong.
+   * - top_atomic_aw_poison_small, _mid
+     - every opcode and legal size, poisoned on AW, to a line that holds no
+       poison and has nothing injected, in a coherent region and in a
+       non-coherent one with no-snoop, with both settings of
+       ``CTRL.POISON_SLVERR``. The ATOMIC message must carry poison, and the
+       home answers a clean ATOMIC_RESULT. B and the R beat must be OKAY
+       with RUSER 0 and the old value, only the POISON_OUT count may rise
+       (by one), INT_STATUS must hold only its bit, and the log must hold
+       the line address, ID and tag. A read of the line and a second atomic
+       without AW poison must then see poison (RUSER set, or SLVERR), with
+       two POISON_IN and B OKAY. The reference model counts POISON_OUT for
+       every poisoned ATOMIC message.
 
 Corner cases of the requirements
 --------------------------------
@@ -806,7 +833,8 @@ Checks
   bridge, younger writes and other streams included, and every CPU write
   seen more than two cycles earlier, since the home performs a CPU write
   only after the bridge has answered its SNP_INVALIDATE. Lines that return
-  an error response are not checked here.
+  an error response are checked against the ordering point only in
+  top_read_error_order, which turns that check on.
 * Commit order within a burst. The lines of a write burst without relaxed
   ordering commit in split order. Every write-back is checked against the
   earlier lines of its own burst, as it is against the older writes of its
@@ -1490,6 +1518,15 @@ test:
        of an INVALIDATE of the lines, which follows an older write of its
        stream in half of the rounds, every CPU read must miss and no line may
        be dirty in a CPU.
+   * - top_invalidate_attributes
+     - as top_invalidate_copies, with the INVALIDATE carrying NOSNOOP in a
+       coherent region, NONCOHERENT in a non-coherent region, both, or
+       NONCOHERENT from the default type. Each line must be requested once,
+       with those attributes and no DEVICE bit, and no beat of a line may be
+       valid before its COMPLETION. At the last R beat the home must list no
+       CPU copy and no dirty line, and every CPU read afterwards must miss.
+       Every fourth round sends CLEAN instead, whose dirty lines must be
+       collected by then.
    * - top_reset_held_snoop
      - the home gives one data credit above the reserve and returns none, so
        granted stream heads stay granted. A CPU steal snoops one of them and
@@ -2305,31 +2342,40 @@ by breaking its expectation or its stimulus in a scratch copy of the tree,
 never in the product, and running it once at the small build with its seed
 from ``dv/tests.list``. Every run failed, with the message given.
 
-=======================  ===============================  ===============================  ===================================
-Test                     Fault aimed at                   Broken in the copy               Failure seen
-=======================  ===============================  ===============================  ===================================
-top_burst_order          a later line of a burst commits  the model demands that no line   the first write-back of a burst
-                         before an earlier one            commits before a later line      (cycle 229)
-top_invalidate_copies    INVALIDATE leaves a CPU copy     the test sends CLEAN instead     a CPU hits its copy after the R
-top_clear_window         the error loses to a clear in    the window is one cycle shorter  an error one cycle before the clear
-                         its window                                                        is kept
-top_maintenance_order    CLEAN or INVALIDATE leaves       the model demands 4 cycles       a request in the cycle of the older
-                         before an older commit           after the last older commit      write-back
-top_reset_held_snoop     no reset meets a held snoop      reset 40 cycles after the snoop  0 of 8 resets with a held snoop
-top_read_device_order    R data before an older device    the COMPLETION counts 1,000      R data before its ordering point
-                         write has completed              cycles late
-top_atomic_cpu_writers   the old value is taken at the    the model keeps the old value    the ATOMIC_RESULT disagrees with
-                         AW's acceptance                  estimated at acceptance          the model
-=======================  ===============================  ===============================  ===================================
+==========================  ===============================  ===============================  ===================================
+Test                        Fault aimed at                   Broken in the copy               Failure seen
+==========================  ===============================  ===============================  ===================================
+top_burst_order             a later line of a burst commits  the model demands that no line   the first write-back of a burst
+                            before an earlier one            commits before a later line      (cycle 229)
+top_invalidate_copies       INVALIDATE leaves a CPU copy     the test sends CLEAN instead     a CPU hits its copy after the R
+top_clear_window            the error loses to a clear in    the window is one cycle shorter  an error one cycle before the clear
+                            its window                                                        is kept
+top_maintenance_order       CLEAN or INVALIDATE leaves       the model demands 4 cycles       a request in the cycle of the older
+                            before an older commit           after the last older commit      write-back
+top_reset_held_snoop        no reset meets a held snoop      reset 40 cycles after the snoop  0 of 8 resets with a held snoop
+top_read_device_order       R data before an older device    the COMPLETION counts 1,000      R data before its ordering point
+                            write has completed              cycles late
+top_atomic_cpu_writers      the old value is taken at the    the model keeps the old value    the ATOMIC_RESULT disagrees with
+                            AW's acceptance                  estimated at acceptance          the model
+top_atomic_aw_poison        AW poison reaches the R beat of  the test expects RUSER set       RUSER 0 on the R beat of the first
+                            a clean result                   after a clean result             poisoned atomic
+top_invalidate_attributes   NOSNOOP or NONCOHERENT spares    the home keeps CPU copies on an  CPU copies listed at the R of
+                            CPU copies                       INVALIDATE with either bit       round 0
+top_read_error_order        an error line leaves R before    the ordered reads of the first   RVALID in cycle 58 with the older
+                            its ordering point               case are sent relaxed            write-back in cycle 98
+==========================  ===============================  ===============================  ===================================
 
 Not covered yet
 ---------------
 
-* The read tracker and the reorder unit have no testbench of their own.
+* The read tracker and the reorder unit have no testbench of their own, and
+  the common round-robin picker (``iocb_rr_picker``) is exercised only
+  through the units that use it.
 * M06 and M07 of the mutant table are waived and M12 is proved equivalent.
   The table holds the 30 rows of the requirements, but 18 of them are in
   control logic, not half, because a draw of one row always takes a control
-  line. The lines of M01 and M02 went with the registered allocation
+  line, and most rows that replaced lines which had gone were drawn one at a
+  time. The lines of M01 and M02 went with the registered allocation
   pipeline, and M35 and M36 were drawn in their place. The line of M35, a
   group copy of the pending unlink, went when the copies became
   ``iocb_copy_reg`` instances, so M35 left the table. M37 was drawn in its
@@ -2359,6 +2405,9 @@ Not covered yet
   tracker retires at most once and only after its allocation, not that
   every allocated tracker retires, and it does not show that every line of
   a burst gets its own tracker.
+* The slot-order wait of the old snoop engine, a parked snoop answered after
+  24 cycles, was found by a deeper bounded run of the snoops task and is
+  reproduced by ``snoop_engine_directed_small``, but by no top-level test.
 * The read proof runs the read tracker alone, at 10-bit addresses and with
   the line data, masks, homes and report fields held at zero. It shows that
   a read tracker is freed at most once per allocation, not that it is freed
@@ -2374,14 +2423,34 @@ Not covered yet
   hold. The commit selection proof shows this only for cycles in which the
   reserved write-back path is free, and that this path is always free at
   the top level is not proved.
+* The scoreboard accepts for a read any write accepted before its first R
+  beat, where the specification bounds it by the arrival of the read's final
+  data or its ordering point. The reference model accepts a snoop release up
+  to four cycles after the older commit, where the specification allows none
+  once the write may commit. The tests of those cases (``top_younger_*``,
+  ``top_chain_snoop_*``) check the exact rule themselves, and the other
+  checks were not tightened.
+* The leave stage case in which a new write is linked behind a row whose
+  successor leaves in the same cycle has no directed test. It is covered by
+  the commit order proof.
+* Some meetings cannot be placed by the port meeting tests. In
+  ``top_meet_snoop_grant`` the home's rules H3 and H5 keep a snoop and a
+  grant of one line apart, so snoops aimed 0 to 4 cycles after a GRANT all
+  land at +5, and a hold is seen only while the bridge is down to its
+  reserved data credits. Two write-backs never share a cycle, so in
+  ``top_meet_read_commit`` a read's ordering point and another write's commit
+  are at least one cycle apart. Near the commit, ``top_meet_snoop_commit``
+  accepts a hold or a release.
+* The mixed fill stress test runs at the small and mid builds only, and its
+  phases of writes only send no WRAP write that visits a line twice (see
+  Stress and regression).
 * The maintenance order check matches a request to the oldest waiting burst
   of its line that it suits, so an early request for a younger burst of the
   same line can go unseen.
-* Lines that return an error response are not checked against the read
-  ordering point.
-* The home model removes clean CPU copies on every INVALIDATE, so an
-  INVALIDATE with NOSNOOP or in a non-coherent region is not checked for the
-  copies it leaves.
-* Of the seven newer directed tests, only top_burst_order runs at the full
+* Of the ten newer directed tests, only top_burst_order runs at the full
   build, and none is in the regression seed list.
+* Most directed tests run at the small and mid builds only.
+* The home of the Murphi message model always waits for GRANT_ACK before a
+  snoop, so the case in which the write-back ends that wait (H3) is checked
+  only at the top level (Protocol models, section Decisions).
 * The two cover points listed in ``dv/coverage_exclusions`` are never hit.
