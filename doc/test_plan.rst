@@ -1069,7 +1069,7 @@ reaches 128 of 128 write and 256 of 256 read trackers and passes, and it runs
 800 bursts so that the phases after the fill phases still retry on both lanes
 (42 write and 34 read retries with seed 49).
 
-The list now holds 308 runs, with two seeds of each port meeting test at
+The list then held 308 runs, with two seeds of each port meeting test at
 the small and mid builds. On the RTL of commit 33c10ce ``make -j6 regress`` took 13
 minutes on a shared machine, including the build of the full testbench, and
 all 308 runs passed. No full run has been recorded since.
