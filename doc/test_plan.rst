@@ -1153,9 +1153,10 @@ and all passed, with the smallest count 70 cycles (a held-back read in
 flight, mid seed 2154).
 
 The full build is not in the test list, because it needs more than the
-3 minutes we allow a full-build test. With seed 355 and 400 bursts it ran
-2 minutes and 7 phases and reached 125 of 128 write trackers, so it failed
-its goals. With 800 bursts it ran 4 minutes, filled both lanes and met every
+3 minutes we allow a full-build test. We ran it with ``scripts/run_test.sh``
+on the full testbench of ``make test``, with ``+TEST=stress_fill_mixed
++SEED=355``. With 400 bursts it ran 2 minutes and 7 phases and reached 125
+of 128 write trackers, so it failed its goals. With 800 bursts it ran 4 minutes, filled both lanes and met every
 count except the held-back read (0 cycles), and it failed on that count.
 
 Coverage
