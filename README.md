@@ -119,11 +119,11 @@ These targets run outside CI:
 
 - `make model` checks the two Murphi protocol models in about four minutes
   (see Protocol models, section Results).
-- `make regress` runs the 308 runs of `dv/regress.list` and ends with
+- `make regress` runs the 324 runs of `dv/regress.list` and ends with
   `N passed, N failed`. The stress, random, litmus, atomic random, CPU
-  writer, observer and home snoop tests run at every build, the litmus share
-  test and the six port meeting tests at the small and mid builds, and the
-  shared-window random test at the small build only.
+  writer, observer and home snoop tests run at every build, the litmus
+  share, mixed fill stress and six port meeting tests at the small and mid
+  builds, and the shared-window random test at the small build only.
 - `make synth-<build>` synthesizes a build for ASAP7 with its units kept and
   times it with OpenSTA at the slow corner, and writes the cells, flops,
   macros and worst path of each unit to `build/synth/<build>/report.txt`.
@@ -298,9 +298,8 @@ reading, or a point that is not met. The tests that fail are listed in
   behind a write that never commits never returns R.
 - A replay waits until the error report of the answer it replaces has gone,
   which can add latency while many reports are queued.
-- Some cases are not checked, among them barriers, narrow and WRAP bursts
-  and backpressure in the stress fill phases, which must fill the trackers,
-  and the full build in most directed tests (see Verification plan, section
+- Some cases are not checked, among them the full build in most directed
+  tests and in the mixed fill stress test (see Verification plan, section
   Not covered yet).
 - The read tracker and the reorder unit have no unit testbench, and the
   common round-robin picker is exercised only through the units that use it.
