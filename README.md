@@ -189,12 +189,10 @@ Verification plan, section Formal proofs.
 | full build (ABC area script) | 1,305,589 | 173,525 um2 | 37 fakeregfile_128x64 | +328.3 ps | 35 min | `make synth-full` |
 
 Both builds were synthesized at commit a6fbe42, side by side on a machine
-shared with a test run. Cells by unit of the mid build (`make synth-mid`):
-ordering table 44,330, write tracker 37,824, read tracker 27,966, response
-reorder 21,568, front end 14,061, fabric port 12,214, snoop engine 5,028,
-APB registers 4,794, address map 4,111, error unit 3,034, maintenance and
-atomics 2,929, top glue 25. The units alone at the full build
-(`make synth-unit-full-<unit>`) are listed with their worst paths in
+shared with a test run. The RTL has changed since only in 034a079, which
+moves the one assignment of the top into the fabric port. The cells, flops
+and worst path of each unit of the mid build, and of each unit synthesized
+alone at the full build (`make synth-unit-full-<unit>`), are in
 Microarchitecture, section Timing at 450 MHz.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL and SDC | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
