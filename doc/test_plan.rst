@@ -100,6 +100,13 @@ selects a test by ``+TEST`` and ``+SEED``. It contains:
   top and the fabric checker on the link and credits,
 * a watchdog of 40,000 cycles at the full build and 100,000 otherwise.
 
+A test ends 200 cycles after the AXI side is quiet, and the home model then
+reports any work left open. GRANT_ACK has no time bound and needs an
+unreserved response credit, so with few credits the acknowledgements of
+every write tracker can still be leaving when AXI goes quiet. The 200 cycles
+therefore start again at every GRANT_ACK that arrives while grants are still
+unacknowledged.
+
 Tests
 -----
 
@@ -1055,6 +1062,18 @@ other stress runs of the seed list, all 40 small runs, the other five full
 runs and all 22 mid runs were run and passed,
 as did ``top_stress_small``, ``_mid`` and ``_full``.
 
+A later ``make regress`` failed ``regress_stress_full_3006`` with five grants
+that the home model reported as never acknowledged. The home had given 10
+response credits, two above the reserve, so after the last B (cycle 3281)
+the bridge sent one GRANT_ACK per returned credit, 107 in 300 cycles, round
+robin over the 128 write trackers. The end check came 200 cycles after AXI
+went quiet, before the last five. The bridge kept the rules of the Interface
+specification (sections Credits and Outbound responses), which give
+GRANT_ACK no time bound. The end of a test now waits while acknowledgements
+are still arriving (see Top-level testbench), and the run passes in 3,796
+cycles with every grant acknowledged. ``top_ack_backlog_small`` and ``_mid``
+build the same backlog on purpose.
+
 Coverage
 --------
 
@@ -1441,6 +1460,13 @@ test:
        write-back has arrived. A snoop of the line must be answered
        SNOOP_INVALID, and the GRANT_ACK must follow once credits come back.
        Runs at small and mid.
+   * - top_ack_backlog
+     - the home gives one response credit above the ``SNOOP_DEPTH`` reserve
+       and returns each one after 40 cycles, and one stream writes twice as
+       many full lines as there are write trackers. When AXI goes quiet, at
+       least half of the write trackers must still hold a grant whose
+       GRANT_ACK has not arrived, and every one must arrive before the end
+       of the test. Runs at small and mid.
    * - top_meet_snoop_grant
      - the home sends SNP_INVALIDATE of a line from three cycles before the
        GRANT of its write to eight after it, with and without an older

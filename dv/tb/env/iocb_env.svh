@@ -338,7 +338,20 @@ class iocb_env;
       fail($sformatf("traffic did not drain within %0d cycles (%0d bursts queued, %0d answers missing)",
                      limit, master.queued(), scoreboard.outstanding()));
     end
-    wait_cycles(200);
+    wait_acknowledgements(200);
+  endtask
+
+  // GRANT_ACK has no time bound and needs an unreserved response credit, so
+  // with few credits the acknowledgements of every write tracker can still
+  // be leaving when AXI goes quiet. The window restarts while they arrive.
+  task wait_acknowledgements(int window);
+    int idle = 0;
+    int left = home.unacknowledged();
+    while (idle < window) begin
+      @(posedge axi_vif.clk);
+      idle = (home.unacknowledged() < left) ? 0 : idle + 1;
+      left = home.unacknowledged();
+    end
   endtask
 
   function void final_checks();

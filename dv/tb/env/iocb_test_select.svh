@@ -74,6 +74,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "atomic_barrier": begin iocb_test_atomic_barrier test = new(env); return test; end
     "atomic_steal": begin iocb_test_atomic_steal test = new(env); return test; end
     "atomic_protocol": begin iocb_test_atomic_protocol test = new(env); return test; end
+    "ack_backlog": begin iocb_test_ack_backlog test = new(env); return test; end
     "atomic_trackers": begin iocb_test_atomic_trackers test = new(env); return test; end
     "atomic_random": begin iocb_test_atomic_random test = new(env); return test; end
     "atomic_directed": begin iocb_test_atomic_directed test = new(env); return test; end

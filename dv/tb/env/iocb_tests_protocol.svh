@@ -316,3 +316,35 @@ class iocb_test_case_s5 extends iocb_directed_test;
     end
   endtask
 endclass
+
+// Grant acknowledgements still leaving when AXI goes quiet. With one
+// unreserved response credit that returns after 40 cycles, every write
+// tracker ends the writes holding an acknowledgement, and the end of the
+// test must wait for all of them.
+class iocb_test_ack_backlog extends iocb_directed_test;
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.rsp_credits = env.cfg.snoop_depth + 1;
+    env.cfg.credit_return_delay_min = 40;
+    env.cfg.credit_return_delay_max = 40;
+    env.cfg.own_latency_min = 1;
+    env.cfg.own_latency_max = 4;
+  endfunction
+
+  virtual task run();
+    int backlog;
+    env.wait_link();
+    for (int line = 0; line < 2 * env.write_trackers; line += 4)
+      env.send(line_burst(1, 0, test_line(0, line), 4));
+    wait_quiet_bounded("the writes");
+
+    backlog = env.home.unacknowledged();
+    $display("ack_backlog: %0d grants unacknowledged when AXI went quiet", backlog);
+    if (backlog < env.write_trackers / 2)
+      env.fail($sformatf("only %0d grants unacknowledged when AXI went quiet, expected at least %0d", backlog,
+                         env.write_trackers / 2));
+  endtask
+endclass

@@ -1748,6 +1748,12 @@ class home_model;
   endfunction
 
   // END OF TEST
+  function int unacknowledged();
+    int count = 0;
+    foreach (pending_acks[txn]) count += pending_acks[txn].size();
+    return count;
+  endfunction
+
   function bit check_end();
     bit ok = errors == 0;
     int shown = 0;
