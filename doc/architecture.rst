@@ -1531,152 +1531,15 @@ tracker when its router had reached 11.8 GB, so whether a unit of 30,000 to
 Results
 ~~~~~~~
 
-.. list-table:: Layout of each unit at the mid build, ASAP7, 2.222 ns clock
-   :header-rows: 1
-
-   * - Unit
-     - Size
-     - RTL and SDC
-     - Cells
-     - Area (um\ :sup:`2`)
-     - Macros
-     - Worst setup slack, WC
-     - Worst hold slack, BC
-     - DRC
-     - Run time
-     - Target
-   * - maintenance and atomics
-     - 40%, padding
-     - 22c6362, RTL before the device queue copies
-     - 2,865
-     - 410.5
-     - 0
-     - +1,131.5 ps
-     - +32.8 ps (WC)
-     - 0
-     - 14 min
-     - ``make pnr-maint_atomic``
-   * - APB registers
-     - 40%, padding
-     - 22c6362
-     - 5,913
-     - 723.1
-     - 0
-     - +566.6 ps
-     - +51.7 ps
-     - 0
-     - 22 min
-     - ``make pnr-apb_regs``
-   * - address map
-     - 40%, padding
-     - 22c6362
-     - 4,922
-     - 503.8
-     - 0
-     - +171.4 ps
-     - +147.0 ps
-     - 0
-     - 8 min
-     - ``make pnr-addr_map``
-   * - snoop engine
-     - 20%, padding
-     - 22c6362
-     - 7,577
-     - 894.4
-     - 0
-     - +381.4 ps
-     - +47.7 ps
-     - 0
-     - 19 min
-     - ``make pnr-snoop_engine``
-   * - error unit
-     - 40%, padding
-     - 22c6362
-     - 3,726
-     - 462.0
-     - 0
-     - +945.1 ps
-     - +47.4 ps
-     - 0
-     - 8 min
-     - ``make pnr-error_unit``
-   * - fabric port
-     - 20%, padding
-     - adcc1ef, outputs on the ideal edge
-     - 15,705
-     - 2,057.3
-     - 0
-     - +503.1 ps
-     - +47.8 ps
-     - 0
-     - 54 min
-     - ``make pnr-fabric_port``
-   * - front end
-     - 40%, padding
-     - adcc1ef, outputs on the ideal edge
-     - 15,062
-     - 1,934.7
-     - 0
-     - +51.3 ps
-     - +48.2 ps
-     - 0
-     - 58 min
-     - ``make pnr-axi_front``
-   * - reorder unit
-     - 40%, padding
-     - 22c6362
-     - 21,484
-     - 3,173.1
-     - 1
-     - +588.0 ps
-     - +16.1 ps
-     - 0
-     - 55 min
-     - ``make pnr-resp_rob``
-   * - write tracker
-     - 40%
-     - 22c6362 with the tracker RTL of 8dcd7d7
-     - stopped in its first detailed routing pass (2,900 violations at 30%) when its router reached 11.8 GB; after global routing -4.2 ps hold (BC) on a macro's write data and +277.6 ps setup
-     -
-     - 17
-     -
-     -
-     -
-     -
-     - ``make pnr-write_tracker``
-   * - read tracker
-     - 40%
-     - 22c6362 with the tracker RTL of 8dcd7d7
-     - stopped in its first detailed routing pass (2,479 violations at 50%) at the time limit of these runs; after global routing +253.2 ps setup and +14.8 ps hold (BC)
-     -
-     - 9
-     -
-     -
-     -
-     -
-     - ``make pnr-read_tracker``
-   * - ordering table
-     - 40%
-     -
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr-order_table``
-
-Cells and area are the flow's final standard-cell count and area, with the
-buffers it inserted. Run time is the sum of the flow's step times with 2
-threads on a machine shared with synthesis, tests and other runs. The hold
-figure is the worst hold path over both corners, marked (WC) where it fell
-at WC. RTL and SDC name the commit of the run. The fabric port and front end
-ran with the SDC step before the present one, whose outputs were timed from
-the ideal edge, and OpenSTA on their routed layouts under the present SDC
-gives +571.3 and +232.7 ps of setup with the same worst hold. The
-maintenance unit gained its kept device queue copies after its run. The
-tracker runs used the tracker RTL of this release on the SDC of 22c6362.
+The figures of every run, with the commit of its RTL and SDC, are in the
+layout table of the README (Friarbird-IOCB, section Measured results). Cells
+and area there are the flow's final standard-cell count and area, with the
+buffers it inserted. Run time is the sum of the flow's step times, with the
+thread count given in the table, on a machine shared with tests and other
+runs. The hold figure is the worst hold path over both corners, marked (WC)
+where it fell at WC. A run that waited for memory before its detailed
+routing, as described under Run time, has that wait taken out of its run
+time.
 
 The pins of a unit must fit along its die edge, about ten per micron, so the
 snoop engine (2,224 pins) and fabric port (3,537) are laid out at 20%
