@@ -1653,6 +1653,18 @@ the same way.
        most once per allocation) and only after its release, and is released,
        ready or on ``m_rreq`` only while in use (``iocb_read_life_checker``)
      - smtbmc yices, k-induction, unbounded
+   * - readprogress
+     - ``iocb_read_tracker``
+     - every read tracker is freed at most 26 cycles after its allocation
+       under the timely environment listed under Progress
+       (``iocb_read_progress_checker``)
+     - smtbmc yices, k-induction at depth 29, unbounded
+   * - ownerprogress
+     - ``iocb_write_tracker`` with ``iocb_snoop_engine``
+     - a write tracker retires at most 63 cycles after its data is in and
+       its predecessors have retired, under the timely environment listed
+       under Progress (``iocb_owner_progress_checker``)
+     - smtbmc yices, k-induction at depth 20, unbounded
 
 The k-induction proofs use helper assertions. Of the snoops parked on one
 write and not yet committed, exactly one took the hold and it is the
@@ -1877,10 +1889,145 @@ retry off. The allocation checks on the entries are in the same module for
 the same reason. The proof closes by k-induction at depth 12, and the
 planted faults of this proof fail in the base case at steps 4 to 10.
 
+Progress
+~~~~~~~~
+
+The two progress tasks bound the life of a tracker. Each runs on the proof
+top of its safety proof with a timely environment added, which bounds every
+wait of a tracker on a unit outside the proof. The interface specification
+states no latency for the home, the reorder unit or the ordering table, so
+the bounds are ours and are kept small to keep the proofs short. A bound of
+N cycles means that the event comes at the latest in the Nth cycle of the
+wait, counting the first cycle in which the wait is visible. Both tasks
+turn the assertions of their safety task into assumptions with
+``chformal``, because the safety task proves them under fewer assumptions,
+and prove their own properties and helpers.
+
+The read progress task (``readprogress``) proves ``read_freed_in_time`` of
+``iocb_read_progress_checker``. Every read tracker is freed (``finish``) at
+most 26 cycles after its ``rt_alloc``. A device read counts from the later
+of its allocation and the device answer of the last device read allocated
+before it, because the device order serves device reads one at a time. The
+timely environment (``iocb_read_timely_env``) adds the rules below to those
+of the read proof.
+
+.. list-table:: Timely environment of the read progress task
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Wait
+     - Cycles
+   * - Answer to a read lane request or ATOMIC message, after it leaves
+     - 2
+   * - Credit grant after a RETRY
+     - 1
+   * - ``m_rreq_ready`` and ``m_atomic_done_ready`` while valid
+     - 1
+   * - ``rt_may_issue`` and ``rt_order_point`` after ``rt_alloc``, and set
+       from then on
+     - 3
+   * - Device turn of the oldest open device read
+     - 3
+   * - ATOMIC message after ``rt_alloc``
+     - 3
+   * - Release after ``rt_ready``
+     - 2
+   * - B of an atomic after its result is taken
+     - 2
+
+The environment also keeps timeout ticks at least 256 cycles apart, as
+``TIMEOUT`` x 256 does, so no wait bounded here times out. Answers carry no
+error code and no poison. Error reports are picked lowest tracker first, and
+with error answers allowed an induction counterexample at a bound of 32 held
+the reports of tracker 3 for 10 and 11 cycles while trackers 0 to 2 kept
+receiving errors. Whether that wait has a bound is open. Allocations use
+defined opcodes, no read tracker is allocated in an unmapped region, and no
+atomic in a device region.
+
+The bound is the smallest at which the proof closes. At 25 the induction
+step fails on a device CLEAN that waits for its turn, is retried and is
+sent again behind the requests of the other trackers. A bounded run of
+40 steps from reset with the bound at 25 found no counterexample, so the
+true worst case may be shorter. The proof runs k-induction at depth 29,
+three steps past the bound, so that a failing path of the induction step
+must allocate its tracker inside the path. It rests on the helpers of
+``iocb_read_progress_helpers``. A pending entry has its request at the home
+or in the request register, a retrying entry has a RETRY without its credit
+grant, an atomic in WAIT still owes its ATOMIC message, only an atomic holds
+a result for the write tracker, an atomic whose result was taken waits for
+its B, and the environment's record of open device reads matches the
+entries.
+
+The write progress task (``ownerprogress``) proves
+``write_retired_in_time`` of ``iocb_owner_progress_checker``. A write
+tracker retires at most 63 cycles after the first cycle in which its line's
+data is in and the ordering table has set both ``wt_may_request`` and
+``wt_may_commit`` for it, which the table does once every older write of its
+list and of its line has retired. Device writes and atomics are not
+allocated in this task, because their turn and result come from units
+outside the proof. The timely environment (``iocb_owner_timely_env``) adds
+the rules below to the home model of the owner proof.
+
+.. list-table:: Timely environment of the write progress task
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Wait
+     - Cycles
+   * - GRANT, GRANT_DATA or RETRY after the request leaves, counted while no
+       other tracker holds the line
+     - 3
+   * - Credit grant after a RETRY
+     - 2
+   * - ``m_wreq_ready`` while valid, ``m_wb_ready``, and at least 8 data
+       credits in hand
+     - 2
+
+The ordering table keeps ``wt_may_request`` and ``wt_may_commit`` of a live
+write set once they are set, and gives ``wt_may_request`` to no tracker
+while another live tracker of its line has it, asks for the line or holds
+it. Snoops, ``m_snprsp_ready``, ``m_ack_ready`` and the chain inputs keep
+only the rules of the owner proof.
+
+A write that may commit is never released, so from the start of the count
+a tracker passes ASK, SENT, RETRIED, RESEND, SENT and GRANTED at most once
+each. The checker bounds each stage and states that the wait so far is at
+most the bounds of the stages passed plus the time in the current one, so
+the induction needs to reach only the longest stage, not the whole wait.
+
+===========================  ======  =====================================
+Stage                        Cycles  Assertion
+===========================  ======  =====================================
+ASK or RESEND                8       ``write_request_in_time``
+SENT                         16      ``write_answer_in_time``
+RETRIED                      3       ``write_regrant_in_time``
+GRANTED                      12      ``write_commit_in_time``
+===========================  ======  =====================================
+
+The sum over the path ASK, SENT, RETRIED, RESEND, SENT, GRANTED is 63. The
+home answers a request only after the write-back of the line's last owner
+has left (H4), so ``write_back_in_time`` bounds that write-back to 10 cycles
+after its retire, inside the SENT bound. A bounded run to depth 36 with a
+single bound of 28 failed at step 33 on a tracker that was retried, waited
+six cycles to be sent again and committed behind two held writes, so the
+real worst case is at least 29 cycles and the stage sums are not tight. The
+proof runs k-induction at depth 20. Its helpers state that no tracker is in
+a device or atomic state, that a counted tracker is in one of the six stages
+and has left ASK once retried, and that the start order queue of the
+write-back path holds one entry per queued write-back with its reserved bit
+and agrees with its pointers (``iocb_owner_progress_helpers``).
+
+Neither progress property is bound in the Verilator tests. The testbench's
+home model answers after 20 to 40 cycles (up to 180 in the target tests),
+holds a request for a line that the bridge owns until its write-back (H4)
+and delays credit grants, so its latency exceeds the bounds above and both
+properties would fail there for reasons outside the bridge. They are
+formal-only.
+
 Assumptions
 ~~~~~~~~~~~
 
-All assumptions are in ``dv/formal/iocb_formal_env.sv``. The home and link
+All assumptions of the safety proofs are in ``dv/formal/iocb_formal_env.sv``. The home and link
 assumptions of the port proof encode H1 and H9 only.
 
 * Link (H1). ``m_fab_link_ack`` rises only after a cycle with
@@ -1971,6 +2118,11 @@ assumptions of the port proof encode H1 and H9 only.
   ``rt_order_point``),
   snoop marks, commits, device turns, timeout ticks, the B handshake of an
   atomic and the ready signals are free.
+
+* Progress tasks. The timely environments and the rules of the ordering
+  table listed under Progress, in ``dv/formal/iocb_formal_read_progress.sv``
+  and ``dv/formal/iocb_formal_owner_progress.sv``. They apply only to the
+  progress tasks.
 
 No assumption restricts the order of grants, retries, credit grants or
 snoops, or a snoop in the cycle of a grant. The home may send a second snoop
@@ -2102,6 +2254,16 @@ pointer (F44) and the relaxed bit loaded at allocation (F45).
      - read
      - the group copy of an allocation repeats in every later cycle
      - ``read_alloc_named``, ``read_alloc_free_entry``
+   * - F50
+     - readprogress
+     - an atomic's result stays pending after the write tracker takes it, so
+       its read tracker is never freed
+     - ``read_freed_in_time``
+   * - F51
+     - ownerprogress
+     - the round-robin picker no longer moves past its last grant, so it
+       always favours the lowest requesting tracker
+     - ``write_request_in_time``
    * - F40
      - order
      - the predecessor of a leaving tail does not become the tail
@@ -2144,6 +2306,8 @@ rbeat           pass    unbounded   61 s
 owner           pass    unbounded   104 s
 readorder       pass    depth 8     264 s
 read            pass    unbounded   8 s
+readprogress    pass    unbounded   46 s
+ownerprogress   pass    unbounded   154 s
 ==============  ======  ==========  ======
 
 All 21 planted faults of that run were caught, each by the assertion named
@@ -2186,6 +2350,17 @@ The read proof was added later and run alone with ``make formal-proof-read``
 ``make formal-fault-F34``, each caught in 7 s to 12 s by the assertions
 named in its row.
 
+The progress tasks were added later still and run alone, with ``make
+formal-proof-readprogress`` (46 s) and ``make formal-proof-ownerprogress``
+(154 s) on a machine with a load average between 11 and 20. ``make
+formal-proof-read`` passed again in 3 s with the progress task in the same
+sby file. ``make formal-fault-F50`` and ``make formal-fault-F51`` caught
+their faults by the assertions named in their rows, F50 in 32 s and F51 in
+84 s. F50 runs the bounded task ``progress_bmc`` of ``read.sby`` at depth 40,
+because the base case of the proof at depth 29 ends before a tracker
+allocated in the first cycles can pass 26 cycles. On the proof task alone
+the induction step fails and the run ends undecided.
+
 ``iocb_ownership_checker`` is bound in every test that builds the write
 tracker, and ``iocb_ownership_sva`` states the same rules as implications
 beside it, so every top-level test and every write tracker unit test runs
@@ -2204,12 +2379,15 @@ once per allocation and is freed only after its retire, and that exactly
 one B contribution (``wt_bdone_valid``) follows each retire. The B proof
 assumes that each line reports its done once and shows that B then follows
 every line of its burst, once. That each line of a burst gets its own
-tracker, and that an allocated tracker retires at all, are not proved. For
+tracker is not proved. The write progress task shows that an ordinary
+write retires within a bound once its data is in and its predecessors have
+retired, under the timely environment listed under Progress. For
 reads, the R beat proof shows that a started burst sends exactly its
 AxLEN + 1 beats with RLAST on the last, assuming that a burst index is
 started again only after its last beat. The read proof shows that a read
 tracker is freed at most once per allocation and only after its release,
-not that every allocated tracker is freed. The read ordering point is
+and the read progress task that it is freed within 26 cycles of its
+allocation under the timely environment. The read ordering point is
 bounded at depth 8 (steps 0 to 7).
 
 Gate-level checks
@@ -2325,19 +2503,24 @@ Not covered yet
   park together on one write, and M34 replaced it.
 * The read ordering point is proved only to depth 8, which does not reach
   the ordering point of a read behind a write tracker allocated again. The
-  read tracker proof shows that a read tracker is freed at most once, not
-  that it is freed at all. The owner proof shows that a write
-  tracker retires at most once and only after its allocation, not that
-  every allocated tracker retires, and it does not show that every line of
-  a burst gets its own tracker.
+  owner proof does not show that every line of a burst gets its own
+  tracker.
+* The progress tasks hold only under their timely environments (see
+  Progress). The read task assumes answers without error codes or poison,
+  because a tracker's error reports can wait behind those of lower
+  trackers, and a bound for that wait is not known. The write task covers
+  ordinary writes only, not device writes or atomics, and starts its count
+  once the ordering table has let the write request and commit, so the
+  waits inside the ordering table are not bounded. Neither bound is shown
+  to be tight, and neither property runs in simulation, because the
+  testbench's home model is slower than the bounds.
 * The slot-order wait of the old snoop engine, a parked snoop answered after
   24 cycles, was found by a deeper bounded run of the snoops task and is
   reproduced by ``snoop_engine_directed_small``, but by no top-level test.
 * The read proof runs the read tracker alone, at 10-bit addresses and with
-  the line data, masks, homes and report fields held at zero. It shows that
-  a read tracker is freed at most once per allocation, not that it is freed
-  at all. That the ATOMIC message never leaves within a cycle of its read
-  allocation is assumed there and not proved across the two trackers.
+  the line data, masks, homes and report fields held at zero. That the
+  ATOMIC message never leaves within a cycle of its read allocation is
+  assumed there and not proved across the two trackers.
 * The owner proof runs at 10-bit addresses and with the line data, byte
   enables and home table held at zero. Its home model counts a release as
   reaching the home when it is decided.
