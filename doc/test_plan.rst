@@ -1737,10 +1737,10 @@ the same way.
      - smtbmc yices, k-induction at depth 29, unbounded
    * - ownerprogress
      - ``iocb_write_tracker`` with ``iocb_snoop_engine``
-     - a write tracker retires at most 63 cycles after its data is in and
+     - a write tracker retires at most 49 cycles after its data is in and
        its predecessors have retired, under the timely environment listed
        under Progress (``iocb_owner_progress_checker``)
-     - smtbmc yices, k-induction at depth 20, unbounded
+     - smtbmc yices, k-induction at depth 15, unbounded
 
 The k-induction proofs use helper assertions. Of the snoops parked on one
 write and not yet committed, exactly one took the hold and it is the
@@ -2015,8 +2015,8 @@ The environment also keeps timeout ticks at least 256 cycles apart, as
 ``TIMEOUT`` x 256 does, so no wait bounded here times out. Answers carry no
 error code and no poison. Error reports are picked lowest tracker first, and
 with error answers allowed an induction counterexample at a bound of 32 held
-the reports of tracker 3 for 10 and 11 cycles while trackers 0 to 2 kept
-receiving errors. Whether that wait has a bound is open. Allocations use
+a report of tracker 3 for up to 12 cycles while trackers 0 to 2 kept
+receiving errors. The base case of that run, to depth 35, found no failure. Whether that wait has a bound is open. Allocations use
 defined opcodes, no read tracker is allocated in an unmapped region, and no
 atomic in a device region.
 
@@ -2036,7 +2036,7 @@ entries.
 
 The write progress task (``ownerprogress``) proves
 ``write_retired_in_time`` of ``iocb_owner_progress_checker``. A write
-tracker retires at most 63 cycles after the first cycle in which its line's
+tracker retires at most 49 cycles after the first cycle in which its line's
 data is in and the ordering table has set both ``wt_may_request`` and
 ``wt_may_commit`` for it, which the table does once every older write of its
 list and of its line has retired. Device writes and atomics are not
@@ -2074,20 +2074,23 @@ the induction needs to reach only the longest stage, not the whole wait.
 ===========================  ======  =====================================
 Stage                        Cycles  Assertion
 ===========================  ======  =====================================
-ASK or RESEND                8       ``write_request_in_time``
-SENT                         16      ``write_answer_in_time``
+ASK or RESEND                7       ``write_request_in_time``
+SENT                         11      ``write_answer_in_time``
 RETRIED                      3       ``write_regrant_in_time``
-GRANTED                      12      ``write_commit_in_time``
+GRANTED                      10      ``write_commit_in_time``
 ===========================  ======  =====================================
 
-The sum over the path ASK, SENT, RETRIED, RESEND, SENT, GRANTED is 63. The
+The sum over the path ASK, SENT, RETRIED, RESEND, SENT, GRANTED is 49. The
 home answers a request only after the write-back of the line's last owner
-has left (H4), so ``write_back_in_time`` bounds that write-back to 10 cycles
-after its retire, inside the SENT bound. A bounded run to depth 36 with a
-single bound of 28 failed at step 33 on a tracker that was retried, waited
-six cycles to be sent again and committed behind two held writes, so the
-real worst case is at least 29 cycles and the stage sums are not tight. The
-proof runs k-induction at depth 20. Its helpers state that no tracker is in
+has left (H4), so ``write_back_in_time`` bounds that write-back to 7 cycles
+after its retire, inside the SENT bound. With a request bound of 6 the base
+case fails, and with a commit bound of 9 the induction step fails, so we
+kept 7 and 10. A bounded run to depth 36 with a single bound of 28 in place
+of the stage sum failed at step 33. Its tracker was retried, waited seven
+cycles in RESEND behind the requests of the other three trackers and
+committed behind two held writes, so the real worst case is at least 29
+cycles and the stage sum is not tight. The proof runs k-induction at depth
+15. Its helpers state that no tracker is in
 a device or atomic state, that a counted tracker is in one of the six stages
 and has left ASK once retried, and that the start order queue of the
 write-back path holds one entry per queued write-back with its reserved bit
@@ -2382,8 +2385,8 @@ rbeat           pass    unbounded   61 s
 owner           pass    unbounded   104 s
 readorder       pass    depth 8     264 s
 read            pass    unbounded   8 s
-readprogress    pass    unbounded   46 s
-ownerprogress   pass    unbounded   154 s
+readprogress    pass    unbounded   17 s
+ownerprogress   pass    unbounded   55 s
 ==============  ======  ==========  ======
 
 All 21 planted faults of that run were caught, each by the assertion named
@@ -2426,16 +2429,18 @@ The read proof was added later and run alone with ``make formal-proof-read``
 ``make formal-fault-F34``, each caught in 7 s to 12 s by the assertions
 named in its row.
 
-The progress tasks were added later still and run alone, with ``make
-formal-proof-readprogress`` (46 s) and ``make formal-proof-ownerprogress``
-(154 s) on a machine with a load average between 11 and 20. ``make
-formal-proof-read`` passed again in 3 s with the progress task in the same
-sby file. ``make formal-fault-F50`` and ``make formal-fault-F51`` caught
-their faults by the assertions named in their rows, F50 in 32 s and F51 in
-84 s. F50 runs the bounded task ``progress_bmc`` of ``read.sby`` at depth 40,
-because the base case of the proof at depth 29 ends before a tracker
-allocated in the first cycles can pass 26 cycles. On the proof task alone
-the induction step fails and the run ends undecided.
+The progress tasks were added later still and run alone with ``make
+formal-proof-readprogress`` and ``make formal-proof-ownerprogress``, first
+on a machine with a load average between 11 and 20 (46 s and, with the stage
+bounds then in place, 154 s) and last near 8 (17 s and 55 s, the times in
+the table). ``make formal-proof-read`` (2 s) and ``make formal-proof-owner``
+(25 s) passed again with the progress tasks in their sby files. ``make
+formal-fault-F50`` and ``make formal-fault-F51`` caught their faults by the
+assertions named in their rows, F50 in 19 s and F51 in 22 s. Each runs the
+bounded task ``progress_bmc`` of its sby file, at depth 40 for the read and
+24 for the write, because the base case of the proof ends before a tracker
+counted in the first cycles can pass its bound. On the proof task alone the
+induction step fails and the run ends undecided.
 
 ``iocb_ownership_checker`` is bound in every test that builds the write
 tracker, and ``iocb_ownership_sva`` states the same rules as implications

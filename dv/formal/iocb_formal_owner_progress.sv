@@ -205,11 +205,11 @@ endmodule
 // passed plus the time in the current one.
 module iocb_owner_progress_checker #(
     parameter WRITE_TRACKERS = 4,
-    parameter REQUEST_BOUND = 8,  // ASK or RESEND until the request is in the register
-    parameter SENT_BOUND = 16,  // SENT until the answer is taken
+    parameter REQUEST_BOUND = 7,  // ASK or RESEND until the request is in the register
+    parameter SENT_BOUND = 11,  // SENT until the answer is taken
     parameter RETRIED_BOUND = 3,  // RETRIED until the credit grant is taken
-    parameter COMMIT_BOUND = 12,  // GRANTED until the commit
-    parameter WRITE_BACK_BOUND = 10,  // retire until the write-back of a held line leaves
+    parameter COMMIT_BOUND = 10,  // GRANTED until the commit
+    parameter WRITE_BACK_BOUND = 7,  // retire until the write-back of a held line leaves
     parameter RETIRE_BOUND = 2 * REQUEST_BOUND + 2 * SENT_BOUND + RETRIED_BOUND + COMMIT_BOUND
 ) (
     clk,

@@ -1,11 +1,15 @@
 [tasks]
 owner
-progress
+progress progress_files
+progress_bmc progress_files
 
 [options]
-mode prove
+owner: mode prove
 owner: depth 12
-progress: depth 20
+progress: mode prove
+progress: depth 15
+progress_bmc: mode bmc
+progress_bmc: depth 24
 timeout 600
 
 [engines]
@@ -13,7 +17,7 @@ smtbmc yices
 
 [script]
 owner: read_slang -I . --top iocb_formal_owner iocb_formal_owner.sv iocb_formal_env.sv iocb_formal_owner_bind.sv iocb_write_tracker.v iocb_write_tracker_ack.v iocb_write_tracker_commit.v iocb_write_tracker_entry.v iocb_write_tracker_report.v iocb_write_tracker_request.v iocb_write_tracker_select.v iocb_write_tracker_writeback.v iocb_snoop_engine.v iocb_fifo.v iocb_free_list.v iocb_onehot_encoder.v iocb_popcount.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_ownership_checker.sv iocb_formal_helpers.sv
-progress: read_slang -I . --top iocb_formal_owner iocb_formal_owner.sv iocb_formal_env.sv iocb_formal_owner_bind.sv iocb_write_tracker.v iocb_write_tracker_ack.v iocb_write_tracker_commit.v iocb_write_tracker_entry.v iocb_write_tracker_report.v iocb_write_tracker_request.v iocb_write_tracker_select.v iocb_write_tracker_writeback.v iocb_snoop_engine.v iocb_fifo.v iocb_free_list.v iocb_onehot_encoder.v iocb_popcount.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_ownership_checker.sv iocb_formal_helpers.sv iocb_formal_owner_progress.sv iocb_formal_owner_progress_bind.sv
+progress_files: read_slang -I . --top iocb_formal_owner iocb_formal_owner.sv iocb_formal_env.sv iocb_formal_owner_bind.sv iocb_write_tracker.v iocb_write_tracker_ack.v iocb_write_tracker_commit.v iocb_write_tracker_entry.v iocb_write_tracker_report.v iocb_write_tracker_request.v iocb_write_tracker_select.v iocb_write_tracker_writeback.v iocb_snoop_engine.v iocb_fifo.v iocb_free_list.v iocb_onehot_encoder.v iocb_popcount.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_ownership_checker.sv iocb_formal_helpers.sv iocb_formal_owner_progress.sv iocb_formal_owner_progress_bind.sv
 prep -top iocb_formal_owner
 # Line data is never read by a property, so the RAM and queue bits that carry
 # it are mapped to flops and dropped as unused.
@@ -23,7 +27,7 @@ opt -full
 opt_clean
 # The progress task assumes what the owner task proves, and proves its own
 # properties and helpers.
-progress: chformal -assert2assume t:$check n:*u_owner_progress_checker* %d n:*u_owner_progress_helpers* %d
+progress_files: chformal -assert2assume t:$check n:*u_owner_progress_checker* %d n:*u_owner_progress_helpers* %d
 
 [files]
 ../../rtl/include/iocb_defs.vh
