@@ -179,6 +179,8 @@ this release.
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 10 of 10 pass and all 29 planted faults are caught; readorder is bounded at depth 8 and the other nine are unbounded | `make formal` |
 | Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 104 s, faults F16 to F21 caught | `make formal-proof-owner` |
 | Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
+| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 17 s, F50 caught | `make formal-proof-readprogress` |
+| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 55 s, F51 caught | `make formal-proof-ownerprogress` |
 
 The proofs, their assumptions and their reach are described in the
 Verification plan, section Formal proofs.
@@ -265,9 +267,14 @@ reading, or a point that is not met. The tests that fail are listed in
   since the ordering table grew, found about 320 lines of logic at most in
   the others (see Microarchitecture, section Known limitations).
 - Formal reach is limited. The read ordering proof is bounded at depth 8,
-  because its induction did not finish, and no proof shows that every
-  tracker retires or is freed (see Verification plan, section Not covered
-  yet).
+  because its induction did not finish, and the progress proofs bound a
+  tracker's life only under timely environments, for reads without error
+  answers and for ordinary writes (see Verification plan, section Not
+  covered yet).
+- The read tracker picks error reports lowest tracker first, so under a
+  stream of error answers a higher tracker's report may wait. An induction
+  counterexample held one for 12 cycles, and whether the wait is bounded
+  was not shown (see Verification plan, section Progress).
 - A device access gets its turn two cycles after its allocation into an
   idle queue, and a device write issues one cycle later again, because the
   write tracker registers its turn once more. No target covers device
