@@ -199,42 +199,49 @@ Microarchitecture, section Timing at 450 MHz.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL and SDC | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| maintenance and atomics | mid, 40%, padding | 22c6362, RTL before the device queue copies | 2,865 | 410.5 um2 | 0 | +1,131.5 ps | +32.8 ps (WC) | 0 | 14 min | `make pnr-maint_atomic` |
-| APB registers | mid, 40%, padding | 22c6362 | 5,913 | 723.1 um2 | 0 | +566.6 ps | +51.7 ps | 0 | 22 min | `make pnr-apb_regs` |
-| address map | mid, 40%, padding | 22c6362 | 4,922 | 503.8 um2 | 0 | +171.4 ps | +147.0 ps | 0 | 8 min | `make pnr-addr_map` |
-| snoop engine | mid, 20%, padding | 22c6362 | 7,577 | 894.4 um2 | 0 | +381.4 ps | +47.7 ps | 0 | 19 min | `make pnr-snoop_engine` |
-| error unit | mid, 40%, padding | 22c6362 | 3,726 | 462.0 um2 | 0 | +945.1 ps | +47.4 ps | 0 | 8 min | `make pnr-error_unit` |
-| fabric port | mid, 20%, padding | adcc1ef, outputs on the ideal edge | 15,705 | 2,057.3 um2 | 0 | +503.1 ps | +47.8 ps | 0 | 54 min | `make pnr-fabric_port` |
-| front end | mid, 40%, padding | adcc1ef, outputs on the ideal edge | 15,062 | 1,934.7 um2 | 0 | +51.3 ps | +48.2 ps | 0 | 58 min | `make pnr-axi_front` |
-| reorder unit | mid, 40%, padding | 22c6362 | 21,484 | 3,173.1 um2 | 1 | +588.0 ps | +16.1 ps | 0 | 55 min | `make pnr-resp_rob` |
-| write tracker | mid, 40% | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,900 violations at 30%) when its router reached 11.8 GB; after global routing -4.2 ps hold (BC) on a macro's write data and +277.6 ps setup |  | 17 |  |  |  |  | `make pnr-write_tracker` |
-| read tracker | mid, 40% | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,479 violations at 50%) at the time limit of these runs; after global routing +253.2 ps setup and +14.8 ps hold (BC) |  | 9 |  |  |  |  | `make pnr-read_tracker` |
-| ordering table | mid, 40% |  | not run |  |  |  |  |  |  | `make pnr-order_table` |
+| maintenance and atomics | mid (16 write, 32 read trackers), 40%, padded | 034a079 | 3,012 | 430.9 um2 | 0 | +1,122.6 ps | +50.9 ps | 0 | 20 min, 2 threads | `make pnr-maint_atomic` |
+| APB registers | mid, 40%, padded | 22c6362 | 5,913 | 723.1 um2 | 0 | +566.6 ps | +51.7 ps | 0 | 22 min, 2 threads | `make pnr-apb_regs` |
+| address map | mid, 40%, padded | 22c6362 | 4,922 | 503.8 um2 | 0 | +171.4 ps | +147.0 ps | 0 | 8 min, 2 threads | `make pnr-addr_map` |
+| snoop engine | mid, 20%, padded | 22c6362 | 7,577 | 894.4 um2 | 0 | +381.4 ps | +47.7 ps | 0 | 19 min, 2 threads | `make pnr-snoop_engine` |
+| error unit | mid, 40%, padded | 22c6362 | 3,726 | 462.0 um2 | 0 | +945.1 ps | +47.4 ps | 0 | 8 min, 2 threads | `make pnr-error_unit` |
+| fabric port | mid, 20%, padded | 034a079 | 15,753 | 2,065.1 um2 | 0 | +507.5 ps | +49.5 ps | 0 | 41 min, 2 threads | `make pnr-fabric_port` |
+| front end | mid, 40%, padded | 034a079 | 15,031 | 1,930.8 um2 | 0 | +89.2 ps | +48.6 ps | 0 | 44 min, 2 threads | `make pnr-axi_front` |
+| reorder unit | mid, 40%, padded | 22c6362 | 21,484 | 3,173.1 um2 | 1 | +588.0 ps | +16.1 ps | 0 | 55 min, 2 threads | `make pnr-resp_rob` |
+ORDER_TABLE_ROW
+| write tracker, third attempt | mid, 40%, not padded | 034a079, hold repaired to 20 ps | failed in global routing with 395 overflows (most on M6) after its clock tree step had repaired 1,165 hold endpoints with 2,952 buffers |  | 17 |  |  |  | 4 threads | `make pnr-write_tracker` |
+| write tracker, best attempt | mid, 40%, not padded | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,900 violations at 30%) when its router reached 11.8 GB |  | 17 | +277.6 ps after global routing | -4.2 ps after global routing |  | 2 threads | `make pnr-write_tracker` |
+| read tracker, third attempt | mid, 40%, not padded | 034a079, hold repaired to 20 ps | failed at the clock tree step, where detailed placement could not place one of the tree's 210 dummy loads (DPL-0036) |  | 9 |  |  |  | 3 threads | `make pnr-read_tracker` |
+| read tracker, best attempt | mid, 40%, not padded | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,479 violations at 50%) at the time limit of the runs |  | 9 | +253.2 ps after global routing | +14.8 ps after global routing |  | 2 threads | `make pnr-read_tracker` |
 
-Every run with figures passed `syn/pnr_report.sh`. The hold figure is the
-worst over both corners, marked (WC) where it fell at WC, and run times are
-the sums of the flow's step times with two threads on a shared machine.
-22c6362 is the SDC of this release (see Microarchitecture, section Layout).
-The fabric port and the front end were laid out with the step before it
-(adcc1ef), and OpenSTA on those routed layouts under the present SDC gives
-+571.3 and +232.7 ps of setup and the same worst hold, so they were not run
-again. The maintenance unit's RTL gained its kept device queue copies after
-its run, and the tracker runs used the tracker RTL of this release.
+A row with figures passed `syn/pnr_report.sh`. The hold figure is the worst
+over both corners. Run times are the sums of the flow's step times on a
+machine shared with tests and other runs, and the fabric port and front end
+figures leave out the 20 and 6 minutes their finished global routing waited
+for memory before detailed routing. 034a079 has the RTL and SDC of this
+commit. The RTL of the APB registers, address map, snoop engine, error unit
+and reorder unit has not changed since 22c6362, whose SDC differs from the
+present one only in a comment, and `syn/config.mk` has changed since only
+for the two trackers. The layout status and what was tried are in
+Microarchitecture, sections Layout and Known limitations.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
 | `top_random_small` at seed 3 on the netlist | passes (11,335 cycles) | `make gate-test` |
 | From X in Icarus, every control output known after reset | passes (2,121 cycles) | `make gate-reset` |
 
-The gate-level runs used the small-build netlist of commit a6fbe42 from `make
-synth-small` (106,212 cells and 26 register-file macros, ABC speed script,
-+496.7 ps before placement), with the project's own models of the macros.
-The RTL has changed since only in 034a079, which moves the assignment of
-`atomic_sent_valid` from the top into the fabric port and has not been run
-at gate level.
+The gate-level runs used the small-build netlist of commit 034a079 from
+`make synth-small` (106,219 cells and 26 register-file macros, ABC speed
+script, +496.7 ps before placement), with the project's own models of the
+macros. The RTL has not changed since.
 
-`make regress` was not run on this release. Its last run, on the previous
-release, passed all 308 runs of `dv/regress.list`.
+`make regress` at 5abe740 passed 307 of its 308 runs. `regress_stress_full_3006`
+failed because the end of a test waited a fixed 200 cycles after AXI went
+quiet, while the bridge was still sending GRANT_ACK one per returned response
+credit, which the Interface specification allows (sections Credits and
+Outbound responses). Since 4e8191b the end of a test waits while
+acknowledgements are still arriving, and that run passes. The 16 runs of the
+mixed fill stress test were added to the list later and were run alone, and
+all passed. The whole list has not been run again since.
 
 ## Known issues
 
