@@ -1492,6 +1492,13 @@ input delay per unit from the WC insertion delay of its own tree was
 dropped, because at BC it left the input hold check loose by about half the
 tree.
 
+``syn/config.mk`` now has the two trackers repair hold to 20 ps
+(``HOLD_SLACK_MARGIN``), so that routing cannot take a macro pin below zero.
+On the write tracker at 034a079 the clock tree step then repaired 1,165
+endpoints with 2,952 buffers to +20.0 ps. That run failed in global routing
+(see Known limitations), so the margin has not been seen through a routed
+layout.
+
 Run time
 ~~~~~~~~
 
@@ -1526,7 +1533,14 @@ the mid build and passed with the padding. The reorder unit (21,484 cells)
 routed in 55 minutes in all at the mid build. The write and read trackers at
 the mid build were stopped in their first detailed routing pass, the write
 tracker when its router had reached 11.8 GB, so whether a unit of 30,000 to
-40,000 cells routes in reasonable time is still open.
+40,000 cells with macros routes in reasonable time is still open.
+
+The detailed router of the ordering table at the mid build (44,330 cells,
+padded) holds 11 to 15 GB. Its first run was ended by the kernel for want
+of memory at 60% of the first pass, at 11.4 GB, while two other units were
+routing beside it. Since then the runs on this machine pass their detailed
+routing one at a time, or two small units together, so that the routers
+fit in its 24 GB, and a run that waited for its turn says so.
 
 Results
 ~~~~~~~
