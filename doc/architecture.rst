@@ -1776,8 +1776,10 @@ requests meet). An ID reads line X, then writes line Y and then line X. The
 write of X asks for ownership while the read of X is still at the home. The
 home grants it and then holds the read by H4 until the bridge writes X back,
 and that write-back waits in stream order behind the write of Y. The read
-therefore completes only after the home answers the write of Y. The
-``top_read_younger_grant_*`` and ``top_hold_*`` tests and every
+therefore completes only after the home answers the write of Y. When the
+write of X commits before the home answers the read, the read returns the
+bytes of that younger write (``top_younger_same_id_*`` and
+``top_younger_many_reads_*``). The ``top_read_younger_grant_*`` and ``top_hold_*`` tests and every
 ``top_younger_*`` test but ``_write_rate`` and ``_reset`` fail on it, and
 ``top_sweep_frontier_full`` failed on it once.
 
@@ -1788,9 +1790,14 @@ write burst wait at the AW head for older read bursts of its ID. This
 deadlocked a store-and-forward master whose read burst has more lines than
 there are free read trackers (``top_periph_store_forward_*``). Without that
 wait, ``top_litmus_share_*`` and ``top_case_p6_*`` still failed with the
-hold, and the cause was not found in time. A posted write must never wait
-for a read at the AW head, so a rework has to hold the ownership request
-rather than the AW.
+hold. A posted write must never wait for a read at the AW head, so a rework
+has to hold the ownership request rather than the AW. A rework that does so
+passes every test of this entry, but with it ``top_case_p6_*`` and
+``top_litmus_share_*`` fail, because they expect a write of the read's ID
+and line, accepted after the read, to take ownership before the read has
+its final data. Whether those two expectations or the hold are wrong by the
+specification, and whether the hold meets the clock, was not settled, so
+the rework is not in this commit.
 
 Timing aim
 ~~~~~~~~~~
@@ -1813,26 +1820,29 @@ tracker and the maintenance unit, and it was not tried.
 Layout status
 ~~~~~~~~~~~~~
 
-The layout is not finished. Eight of the eleven units pass
-``make pnr-<unit>`` at the mid build, namely the maintenance unit (on RTL
-before its last change), APB registers, address map, snoop engine, error
-unit, fabric port, front end and reorder unit. The write and read trackers
-passed the clock tree step and global routing and were stopped in their
-first detailed routing pass. The write tracker was stopped when its router
-reached 11.8 GB of the machine's 24 GB, and the read tracker at the end of
-the time given to the runs. The ordering table, with 44,330 cells at the mid
-build (``make synth-mid``), has not been laid out. These were the second
-attempts of the units that had failed, and their best figures are those in
-the table under Results.
+Nine of the eleven units pass ``make pnr-<unit>`` at the mid build with
+the RTL and SDC of this commit, the ordering table (46,257 cells, +445.2 ps
+setup at WC, +23.4 ps hold) among them. The write and read trackers, which
+hold the register-file macros, do not. Each was run three times, and the
+README's layout table gives the best attempt and the last one.
 
-The hold violations at the clock tree step are fixed in the SDC (see Hold at
-the clock tree step). Since every port delay is taken from the clock arrival at one flop of
-the unit, no unit without macros has needed hold repair at that step, and
-the fabric port, which took 1,928 hold buffers there before, took none.
+* The second attempts (tracker RTL of 8dcd7d7) passed the clock tree step
+  and global routing and were stopped in their first detailed routing
+  pass, the write tracker when its router reached 11.8 GB beside other runs,
+  the read tracker at the end of the time given to the runs. The write
+  tracker then had -4.2 ps of hold at BC on a macro's write data pin.
+* The third attempts, on the present RTL with hold repaired to 20 ps, did
+  not reach detailed routing. The write tracker's clock tree step repaired
+  hold to +20.0 ps, and its global routing then ended with 395 overflows,
+  259 of them on M6. The read tracker's clock
+  tree step failed because detailed placement could not place one of the
+  210 dummy loads that balance its tree (DPL-0036).
 
-Detailed routing sets the run time, 48 of the front end's 58 minutes. A
-tracker or the ordering table at the mid build needs several hours and 10 GB
-or more, which was not available beside the other runs.
+Both trackers are laid out without cell padding, because with padding the
+write tracker's placement could not place its port buffers (see Run time).
+The next attempt should lower their utilization below 40% and give the
+macros a wider halo, so that the congestion around the macros and the
+placement of the clock tree cells both have room. That was not tried.
 
 Mixed traffic
 ~~~~~~~~~~~~~

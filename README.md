@@ -207,7 +207,7 @@ Microarchitecture, section Timing at 450 MHz.
 | fabric port | mid, 20%, padded | 034a079 | 15,753 | 2,065.1 um2 | 0 | +507.5 ps | +49.5 ps | 0 | 41 min, 2 threads | `make pnr-fabric_port` |
 | front end | mid, 40%, padded | 034a079 | 15,031 | 1,930.8 um2 | 0 | +89.2 ps | +48.6 ps | 0 | 44 min, 2 threads | `make pnr-axi_front` |
 | reorder unit | mid, 40%, padded | 22c6362 | 21,484 | 3,173.1 um2 | 1 | +588.0 ps | +16.1 ps | 0 | 55 min, 2 threads | `make pnr-resp_rob` |
-ORDER_TABLE_ROW
+| ordering table | mid, 40%, padded | 6aa289a, the same RTL and SDC as 034a079 | 46,257 | 5,801.1 um2 | 0 | +445.2 ps | +23.4 ps (WC) | 0 | 54 min, 4 threads and 6 in detailed routing | `make pnr-order_table` |
 | write tracker, third attempt | mid, 40%, not padded | 034a079, hold repaired to 20 ps | failed in global routing with 395 overflows (most on M6) after its clock tree step had repaired 1,165 hold endpoints with 2,952 buffers |  | 17 |  |  |  | 4 threads | `make pnr-write_tracker` |
 | write tracker, best attempt | mid, 40%, not padded | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,900 violations at 30%) when its router reached 11.8 GB |  | 17 | +277.6 ps after global routing | -4.2 ps after global routing |  | 2 threads | `make pnr-write_tracker` |
 | read tracker, third attempt | mid, 40%, not padded | 034a079, hold repaired to 20 ps | failed at the clock tree step, where detailed placement could not place one of the tree's 210 dummy loads (DPL-0036) |  | 9 |  |  |  | 3 threads | `make pnr-read_tracker` |
@@ -215,9 +215,11 @@ ORDER_TABLE_ROW
 
 A row with figures passed `syn/pnr_report.sh`. The hold figure is the worst
 over both corners. Run times are the sums of the flow's step times on a
-machine shared with tests and other runs, and the fabric port and front end
-figures leave out the 20 and 6 minutes their finished global routing waited
-for memory before detailed routing. 034a079 has the RTL and SDC of this
+machine shared with tests and other runs. The fabric port, front end and
+ordering table figures leave out the 20, 6 and 32 minutes their finished
+global routing waited for memory before detailed routing, and the ordering
+table's leave out a first detailed routing that the kernel ended for want
+of memory at 60% of its first pass. A hold figure marked (WC) fell at WC. 034a079 has the RTL and SDC of this
 commit. The RTL of the APB registers, address map, snoop engine, error unit
 and reorder unit has not changed since 22c6362, whose SDC differs from the
 present one only in a comment, and `syn/config.mk` has changed since only
@@ -251,16 +253,21 @@ reading, or a point that is not met. The tests that fail are listed in
 
 - A read can wait for a write of its ID accepted after it, against the
   specification, because the home holds the read until the younger write of
-  its line is written back, and that write-back waits in stream order (see
-  Microarchitecture, section Known limitations).
+  its line is written back, and that write-back waits in stream order. If
+  that write commits first, the read returns its bytes, which the
+  specification also forbids (see Microarchitecture, section Known
+  limitations).
 - The ordering table (+276.2 ps) and the read tracker (+131.6 ps) alone and
   the whole full build (+328.3 ps) stay below the 333 ps aim at the full
   build, on paths from the link stage and from the device turn (see
   Microarchitecture, section Known limitations).
-- Layout is not finished, so there is no release 1.0. Eight of the eleven
-  units pass `make pnr-<unit>`, the trackers were stopped in detailed
-  routing for want of memory and time, and the ordering table has not been
-  laid out (see Microarchitecture, section Known limitations).
+- There is no release 1.0, because `make pnr` and `make regress` have not
+  both passed on one commit and a read can still wait for a younger write
+  (the entries below).
+- Layout is not finished. Nine of the eleven
+  units pass `make pnr-<unit>`, and the write and read trackers did not
+  route in three attempts, the last ones failing in global routing and at
+  the clock tree step (see Microarchitecture, section Known limitations).
 - Mixed reads and writes of one ID reach only 74 to 75% of the R bus at the
   full build, because a read is not allocated while an earlier write burst
   of its ID still has lines to allocate (see Microarchitecture, section
