@@ -1794,7 +1794,7 @@ hold. A posted write must never wait for a read at the AW head, so a rework
 has to hold the ownership request rather than the AW. A hold of the
 ownership request alone was tried next. It passed every test of this entry,
 but with it ``top_case_p6_*`` and
-``top_litmus_share_*`` fail, because they expect a write of the read's ID
+``top_litmus_share_*`` failed, because they expect a write of the read's ID
 and line, accepted after the read, to take ownership before the read has
 its final data. Whether those two expectations or the hold are wrong by the
 specification, and whether the hold meets the clock, was not settled, so
