@@ -130,7 +130,11 @@ These targets run outside CI:
   `make synth-unit-<build>-<unit>` synthesizes one unit alone with every
   port budgeted 600 ps (see Microarchitecture, section Timing at 450 MHz).
 - `make pnr-<unit>` lays out one unit at the build and utilization of its
-  row in the Makefile, and `make pnr` lays out every unit in turn.
+  row in the Makefile, and `make pnr` lays out every unit in turn. The block
+  is laid out unit by unit, every unit at the mid build with its full
+  tracker counts, because the mid build alone has about 180,000 cells and
+  each unit has at most 46,257 there. The top holds only the wiring between
+  the units and has no run of its own.
   `syn/pnr_report.sh` fails a run on an unrouted net, a DRC violation,
   negative setup or hold slack at WC or BC, or a missing or stale report
   (see Microarchitecture, section Layout).
