@@ -133,8 +133,8 @@ These targets run outside CI:
   row in the Makefile, and `make pnr` lays out every unit in turn. The block
   is laid out unit by unit, every unit at the mid build with its full
   tracker counts, because the mid build alone has about 180,000 cells and
-  each unit has at most 46,257 there. The top holds only the wiring between
-  the units and has no run of its own.
+  each unit has at most 44,330 there (`make synth-mid`). The top holds only
+  the wiring between the units and has no run of its own.
   `syn/pnr_report.sh` fails a run on an unrouted net, a DRC violation,
   negative setup or hold slack at WC or BC, or a missing or stale report
   (see Microarchitecture, section Layout).
