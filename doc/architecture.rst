@@ -1800,6 +1800,19 @@ its final data. Whether those two expectations or the hold are wrong by the
 specification, and whether the hold meets the clock, was not settled, so
 it was not taken in.
 
+A reading of the interface specification and the two tests, without the
+RTL, then found that both tests are right and that the specification itself
+cannot be met against every home its rules allow. The rules for writes let
+a later write of the read's ID ask for ownership at once, the table of
+requests that meet says that write delays no line of the read, H4 lets the
+home hold the read while the line is granted, and no rule stops a home from
+holding that grant until the read's R. The tried hold, for its part,
+deadlocks against a home that keeps one write's grant until another write's
+write-back (``top_case_p6``), which the rules also allow, because it holds
+relaxed writes too and waits for the read's ordering point. A fix therefore
+needs a decision in the specification, such as a home rule that a grant
+never waits for the bridge's write-backs of other lines, as well as RTL.
+
 Timing aim
 ~~~~~~~~~~
 

@@ -259,8 +259,9 @@ reading, or a point that is not met. The tests that fail are listed in
   specification, because the home holds the read until the younger write of
   its line is written back, and that write-back waits in stream order. If
   that write commits first, the read returns its bytes, which the
-  specification also forbids (see Microarchitecture, section Known
-  limitations).
+  specification also forbids. Its rules cannot all be met against every
+  home they allow, so the fix needs a change to the specification as well
+  (see Microarchitecture, section Known limitations).
 - The ordering table (+276.2 ps) and the read tracker (+131.6 ps) alone and
   the whole full build (+328.3 ps) stay below the 333 ps aim at the full
   build, on paths from the link stage and from the device turn (see
