@@ -108,12 +108,11 @@ from Debian packages when they are missing (as root or through sudo). It
 stops with an error when slang, bitwuzla or sby is not on the PATH, when
 Yosys has no `read_slang` command or when Verilator is older than 5, and
 then runs these six targets with one job per core. On a clean clone of
-commit a6fbe42 with an empty HOME it passed in 23 minutes on 8 cores that
-were also running synthesis: 288 tests passed and 0 failed with 26 reported
-as KNOWN, 26 mutants were killed, 1 proved equivalent and 2 waived, all 10
-proofs passed with all 29 planted faults caught, and coverage passed. Of the
-commits after it, only the one that adds mutant M37 changes what these
-targets run, and M37 was run on its own.
+commit 0c4b230 with an empty HOME it passed in 13 minutes with 7 jobs on 8
+cores that were also running a regression: 298 tests passed and 0 failed
+with 24 reported as KNOWN, 27 mutants were killed, 1 proved equivalent and
+2 waived, all 12 proofs passed with all 31 planted faults caught, and
+coverage passed. The commits after it change documents only.
 
 These targets run outside CI:
 
@@ -171,20 +170,20 @@ and checked against its target. Run a single test with `make test-<name>`.
 | Snoop answer, every snoop of every top-level test | at most 24 cycles | within 24 cycles in every run (the home model checks each snoop and fails the test otherwise) | `make test` |
 
 The bus figures count W or R handshakes per cycle from the first to the last
-handshake of the test. They were read from the test logs of a `.ci/run` of
-this release.
+handshake of the test. They were read from the test logs of the `.ci/run`
+at commit 0c4b230.
 
 | Verification | Required | Measured | Measured by |
 |---|---|---|---|
 | RTL line points hit, all test runs merged | at least 90% | 99.8% (430 of 431) | `make coverage` |
 | RTL branch points hit | at least 90% | 99.1% (848 of 856) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
-| Mutants, 30 rows | every row caught, at most two waived | 26 killed, 1 proved equivalent (M12), 2 waived (M06, M07), and M37, drawn after that run, killed by `top_random_small` | `make mutants`, and for M37 `scripts/mutants.py run M37` with the variables of that target |
-| Formal proofs at 4 write and 4 read trackers | every proof passes | 10 of 10 pass and all 29 planted faults are caught; readorder is bounded at depth 8 and the other nine are unbounded | `make formal` |
-| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 104 s, faults F16 to F21 caught | `make formal-proof-owner` |
-| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s, faults F30 to F34 caught | `make formal-proof-read` |
-| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 17 s, F50 caught | `make formal-proof-readprogress` |
-| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 55 s, F51 caught | `make formal-proof-ownerprogress` |
+| Mutants, 30 rows | every row caught, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
+| Formal proofs at 4 write and 4 read trackers | every proof passes | 12 of 12 pass and all 31 planted faults are caught, readorder bounded at depth 8 and the other eleven unbounded | `make formal` |
+| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 32 s in the `.ci/run`, faults F16 to F21 caught | `make formal-proof-owner` |
+| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 2 s in the `.ci/run`, faults F30 to F34 caught | `make formal-proof-read` |
+| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 28 s in the `.ci/run`, F50 caught | `make formal-proof-readprogress` |
+| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 71 s in the `.ci/run`, F51 caught | `make formal-proof-ownerprogress` |
 
 The proofs, their assumptions and their reach are described in the
 Verification plan, section Formal proofs.
