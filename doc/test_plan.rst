@@ -1200,11 +1200,9 @@ Results by unit
 
 The figures below are from ``make coverage`` over the test list. A line point is one of Verilator's statement blocks, and a branch
 point is one arm of an ``if`` or of a conditional operator. No RTL point is
-excluded, and every unit is above 80%.
+excluded.
 
-The table was measured at commit e733408, before ``iocb_copy_reg``,
-``iocb_order_table_heads`` and ``iocb_order_table_reads`` were added, and
-``make coverage`` at commit a6fbe42 gave the totals in the README.
+The table is from ``make coverage`` in the ``.ci/run`` at commit 0c4b230.
 
 .. list-table::
    :header-rows: 1
@@ -1222,6 +1220,9 @@ The table was measured at commit e733408, before ``iocb_copy_reg``,
    * - ``common/asap7/iocb_ram_1r1w``
      - 5 of 5 (100.0%)
      - 8 of 8 (100.0%)
+   * - ``common/iocb_copy_reg``
+     - 3 of 3 (100.0%)
+     - 3 of 4 (75.0%)
    * - ``common/iocb_fifo``
      - 4 of 4 (100.0%)
      - 14 of 14 (100.0%)
@@ -1249,6 +1250,9 @@ The table was measured at commit e733408, before ``iocb_copy_reg``,
    * - ``common/iocb_skid_buffer``
      - 4 of 4 (100.0%)
      - 6 of 6 (100.0%)
+   * - ``include/iocb_defs``
+     - 1 of 1 (100.0%)
+     - none
    * - ``iocb_addr_map``
      - 2 of 2 (100.0%)
      - 4 of 4 (100.0%)
@@ -1260,7 +1264,7 @@ The table was measured at commit e733408, before ``iocb_copy_reg``,
      - 34 of 34 (100.0%)
    * - ``iocb_axi_front_split``
      - 16 of 16 (100.0%)
-     - 70 of 70 (100.0%)
+     - 82 of 82 (100.0%)
    * - ``iocb_axi_front_wdata``
      - 5 of 5 (100.0%)
      - 16 of 16 (100.0%)
@@ -1283,29 +1287,35 @@ The table was measured at commit e733408, before ``iocb_copy_reg``,
      - 3 of 3 (100.0%)
      - 18 of 18 (100.0%)
    * - ``iocb_maint_atomic``
-     - 17 of 18 (94.4%)
-     - 46 of 46 (100.0%)
+     - 19 of 20 (95.0%)
+     - 45 of 46 (97.8%)
    * - ``iocb_order_table``
-     - 19 of 19 (100.0%)
-     - 52 of 52 (100.0%)
+     - 24 of 24 (100.0%)
+     - 28 of 28 (100.0%)
+   * - ``iocb_order_table_heads``
+     - 2 of 2 (100.0%)
+     - none
    * - ``iocb_order_table_read_entry``
      - 4 of 4 (100.0%)
-     - 22 of 22 (100.0%)
+     - 26 of 26 (100.0%)
+   * - ``iocb_order_table_reads``
+     - 6 of 6 (100.0%)
+     - 52 of 52 (100.0%)
    * - ``iocb_order_table_rows``
      - 6 of 6 (100.0%)
      - none
    * - ``iocb_order_table_write_entry``
-     - 18 of 18 (100.0%)
-     - 54 of 54 (100.0%)
+     - 19 of 19 (100.0%)
+     - 50 of 50 (100.0%)
    * - ``iocb_read_tracker``
-     - 16 of 16 (100.0%)
-     - 22 of 22 (100.0%)
+     - 14 of 14 (100.0%)
+     - 18 of 18 (100.0%)
    * - ``iocb_read_tracker_entry``
-     - 22 of 22 (100.0%)
-     - 46 of 46 (100.0%)
+     - 23 of 23 (100.0%)
+     - 48 of 48 (100.0%)
    * - ``iocb_read_tracker_report``
-     - 7 of 7 (100.0%)
-     - 7 of 8 (87.5%)
+     - 11 of 11 (100.0%)
+     - 11 of 12 (91.7%)
    * - ``iocb_resp_rob``
      - 1 of 1 (100.0%)
      - 2 of 2 (100.0%)
@@ -1316,26 +1326,26 @@ The table was measured at commit e733408, before ``iocb_copy_reg``,
      - 17 of 17 (100.0%)
      - 16 of 16 (100.0%)
    * - ``iocb_resp_rob_rlist``
-     - 24 of 24 (100.0%)
-     - 36 of 36 (100.0%)
+     - 26 of 26 (100.0%)
+     - 38 of 38 (100.0%)
    * - ``iocb_snoop_engine``
      - 16 of 16 (100.0%)
      - 32 of 32 (100.0%)
    * - ``iocb_write_tracker``
-     - 10 of 10 (100.0%)
-     - 14 of 14 (100.0%)
+     - 11 of 11 (100.0%)
+     - 16 of 16 (100.0%)
    * - ``iocb_write_tracker_ack``
      - 4 of 4 (100.0%)
      - 6 of 6 (100.0%)
    * - ``iocb_write_tracker_commit``
-     - 8 of 8 (100.0%)
-     - 22 of 22 (100.0%)
+     - 6 of 6 (100.0%)
+     - 42 of 42 (100.0%)
    * - ``iocb_write_tracker_entry``
      - 28 of 28 (100.0%)
      - 51 of 56 (91.1%)
    * - ``iocb_write_tracker_report``
-     - 8 of 8 (100.0%)
-     - 2 of 2 (100.0%)
+     - 12 of 12 (100.0%)
+     - 6 of 6 (100.0%)
    * - ``iocb_write_tracker_request``
      - 5 of 5 (100.0%)
      - 6 of 6 (100.0%)
@@ -1346,13 +1356,18 @@ The table was measured at commit e733408, before ``iocb_copy_reg``,
      - 4 of 4 (100.0%)
      - 8 of 8 (100.0%)
    * - Total
-     - 402 of 403 (99.8%)
-     - 776 of 782 (99.2%)
+     - 430 of 431 (99.8%)
+     - 848 of 856 (99.1%)
 
-The points never hit are the ``else`` arm at line 151 of
-``iocb_read_tracker_report``, five arms of the conditional operators at lines
-369 to 371 of ``iocb_write_tracker_entry``, and the ``else if`` line 179 of
-``iocb_maint_atomic``. ``make coverage`` lists them by file and line.
+The points never hit are the ``else`` arm at line 21 of ``iocb_copy_reg``,
+the ``if`` at line 253 and the ``else if`` line 177 of ``iocb_maint_atomic``,
+the ``else`` arm at line 199 of ``iocb_read_tracker_report``, and five arms
+of the conditional operators at lines 365 to 367 of
+``iocb_write_tracker_entry``. ``make coverage`` lists them by file and line.
+``iocb_copy_reg`` is the one unit below 80% of its branch points (3 of 4),
+because no copy register with a reset was seen without its load asserted
+in any test, so the arm that holds the value is never taken. We did not
+check whether every such copy is loaded in every cycle by design.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2389,8 +2404,8 @@ pointer (F44) and the relaxed bit loaded at allocation (F45).
 Results
 ~~~~~~~
 
-In the ``.ci/run`` at commit a6fbe42, ``make formal`` passed all 10 proofs and
-caught all 29 planted faults. The table and times below come from earlier
+In the ``.ci/run`` at commit 0c4b230, ``make formal`` passed all 12 proofs and
+caught all 31 planted faults. The table and times below come from earlier
 runs, some of them of single proofs.
 
 ``make -j3 formal`` took about 640 s of wall time on 8 cores shared with
@@ -2524,7 +2539,7 @@ Gate-level checks
   valid, ready, credit, link, interrupt and APB output is known.
 
 The results below are from the hierarchical small-build netlist of commit
-a6fbe42, with 106,212 cells and 26 register-file macros, read by Yosys's own
+034a079, with 106,219 cells and 26 register-file macros, read by Yosys's own
 Verilog front end and mapped with the ABC speed script (+496.7 ps before
 placement). On an earlier netlist mapped with the ABC area script, the
 Verilator build and run took 15 minutes and 3.3 GB and the Icarus run about
