@@ -1079,7 +1079,10 @@ reaches 128 of 128 write and 256 of 256 read trackers and passes, and it runs
 The list then held 308 runs, with two seeds of each port meeting test at
 the small and mid builds. On the RTL of commit 33c10ce ``make -j6 regress`` took 13
 minutes on a shared machine, including the build of the full testbench, and
-all 308 runs passed. No full run has been recorded since.
+all 308 runs passed. At commit 5abe740 one run of 308 failed on the end of
+the test (below), and at commit 84afd5d, with the RTL and testbench of
+0c4b230, all 324 runs of the present list passed in 28 minutes with
+``make -j2 regress``.
 An earlier run had 4 stress runs short of their own
 stimulus goals (``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
 ``regress_stress_mid_2102``) and 5 atomic_random failures that came from the

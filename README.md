@@ -239,14 +239,14 @@ The gate-level runs used the small-build netlist of commit 034a079 from
 script, +496.7 ps before placement), with the project's own models of the
 macros. The RTL has not changed since.
 
-`make regress` at 5abe740 passed 307 of its 308 runs. `regress_stress_full_3006`
-failed because the end of a test waited a fixed 200 cycles after AXI went
-quiet, while the bridge was still sending GRANT_ACK one per returned response
-credit, which the Interface specification allows (sections Credits and
-Outbound responses). Since 4e8191b the end of a test waits while
-acknowledgements are still arriving, and that run passes. The 16 runs of the
-mixed fill stress test were added to the list later and were run alone, and
-all passed. The whole list has not been run again since.
+`make regress` passed all 324 runs at commit 84afd5d, whose RTL and
+testbench are those of 0c4b230, in 28 minutes with two jobs on a machine
+shared with a `.ci/run`. An earlier run at 5abe740 had failed
+`regress_stress_full_3006`, because the end of a test waited a fixed 200
+cycles after AXI went quiet while the bridge was still sending GRANT_ACK
+one per returned response credit, which the Interface specification allows
+(sections Credits and Outbound responses). Since 4e8191b the end of a test
+waits while acknowledgements are still arriving.
 
 ## Known issues
 
@@ -265,8 +265,9 @@ reading, or a point that is not met. The tests that fail are listed in
   the whole full build (+328.3 ps) stay below the 333 ps aim at the full
   build, on paths from the link stage and from the device turn (see
   Microarchitecture, section Known limitations).
-- There is no release 1.0, because `make pnr` and `make regress` have not
-  both passed on one commit and a read can still wait for a younger write
+- There is no release 1.0. Lint, test, elab, mutants, coverage, formal and
+  regress pass on the RTL of 0c4b230, but `make pnr` does not pass for the
+  two trackers, and a read can still return or wait for a younger write
   (the entries below).
 - Layout is not finished. Nine of the eleven
   units pass `make pnr-<unit>`, and the write and read trackers did not
