@@ -222,8 +222,8 @@ machine shared with tests and other runs. The fabric port, front end and
 ordering table figures leave out the 20, 6 and 32 minutes their finished
 global routing waited for memory before detailed routing, and the ordering
 table's leave out a first detailed routing that the kernel ended for want
-of memory at 60% of its first pass. A hold figure marked (WC) fell at WC. 034a079 has the RTL and SDC of this
-commit. The RTL of the APB registers, address map, snoop engine, error unit
+of memory at 60% of its first pass. A hold figure marked (WC) fell at WC.
+034a079 has the RTL and SDC of this commit. The RTL of the APB registers, address map, snoop engine, error unit
 and reorder unit has not changed since 22c6362, whose SDC differs from the
 present one only in a comment, and `syn/config.mk` has changed since only
 for the two trackers. The layout status and what was tried are in
