@@ -270,8 +270,9 @@ reading, or a point that is not met. The tests that fail are listed in
   two trackers, and a read can still return or wait for a younger write
   (the first entry and the next one).
 - Layout is not finished. Nine of the eleven units pass `make pnr-<unit>`,
-  and the write and read trackers did not route in three attempts, the last ones failing in global routing and at
-  the clock tree step (see Microarchitecture, section Known limitations).
+  and the write and read trackers did not route in three attempts, the
+  last ones failing in global routing and at the clock tree step (see
+  Microarchitecture, section Known limitations).
 - Mixed reads and writes of one ID reach only 74 to 75% of the R bus at the
   full build, because a read is not allocated while an earlier write burst
   of its ID still has lines to allocate (see Microarchitecture, section
