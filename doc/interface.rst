@@ -238,7 +238,8 @@ Opcode   Name         Channel  Operation
 =======  ===========  =======  ===============================================
 
 RUSER bit 0 is poison. It is set on every beat of a poisoned line unless
-``CTRL.POISON_SLVERR`` is set (see `Errors`_).
+``CTRL.POISON_SLVERR`` is set (see `Errors`_). A line with an error code
+returns RUSER 0, poisoned or not.
 
 Accepted bursts
 ~~~~~~~~~~~~~~~
@@ -263,10 +264,12 @@ The following complete locally with SLVERR and send nothing to the fabric:
 
 These checks come first. A burst that passes them and whose region type is
 unmapped completes locally with DECERR. A barrier goes through the same
-checks, but its region is not decoded.
+checks, but its region is not decoded. A barrier that fails them completes
+locally with SLVERR and orders nothing.
 
-Every write burst, including a barrier and a burst that completes locally,
-has its AWLEN + 1 W beats accepted and gets one B. Every read burst
+Every write burst, including a barrier, an atomic and a burst that completes
+locally, has its AWLEN + 1 W beats accepted and gets one B. The B is valid
+only after the handshake of the burst's last W beat. Every read burst
 gets ARLEN + 1 R beats, and the last carries RLAST. A local error
 takes its place in the per-ID order of B or R like any other burst, and its R
 beats carry zero data.
@@ -286,20 +289,31 @@ operation takes a write tracker. A WRAP burst whose wrap container is larger
 than a line and whose start is not line aligned visits its first line twice,
 at the start and at the end, and the two visits are separate line operations
 (two trackers, two ownership requests and two write-backs, or two reads).
-W beats are accepted only for lines
-that already hold a tracker, so ``s_axi_wready`` stays low until the AW has
-been accepted and the beat's line allocated. The strobes of all beats of a
-line are merged into a 64-bit byte mask.
+Up to two W beats can be accepted before their AW, or before their line holds
+a tracker. Later beats wait until their line holds a tracker. The strobes of
+all beats of a line are merged into a 64-bit byte mask.
 
 For a coherent or non-coherent line the bridge then:
 
-* asks for ownership once the line's data is complete, no older write or
-  atomic to the same line is still live and no unfinished barrier is ahead of
-  it (OWN_NODATA for a full mask, OWN_DATA otherwise),
+* asks for ownership (OWN_NODATA for a full mask, OWN_DATA otherwise) once
+  all of these hold:
+
+  * the line's data is complete,
+  * no older write or atomic to the same line is still live,
+  * every read line of the same line allocated before the write has the
+    answer to its request (READ_DATA or COMPLETION), whatever its ID, and
+    including device reads, CLEAN and INVALIDATE but not atomics,
+  * no unfinished barrier is ahead of the write,
+
 * acknowledges the grant with GRANT_ACK,
 * commits when the ordering rules allow, by sending the write-back (WB_FULL
   for a full mask, WB_PARTIAL otherwise, ``comp`` 0),
 * frees the tracker in the cycle of the commit.
+
+A re-request after a release waits in the same way. Whether a replay of such
+a read holds the write back is free when the replay is sent after the write
+has found these conditions met. A read that has timed out no longer holds
+writes back.
 
 A line whose strobes are all zero still takes this path with an empty mask.
 The write-back data is the ownership buffer merged over the grant data by the
@@ -333,10 +347,15 @@ CLEAN or INVALIDATE                 CLEAN or      at the ordering point
                                     INVALIDATE
 ==================================  ============  ==========================
 
+The opcode follows the state of the read in the cycle its request is valid
+on the read lane (``m_fab_rreq_valid``). A request that waits for a read lane
+credit is not sent until it has one, and it takes its opcode when it is sent.
 If the ordering point is reached in the cycle the request is sent, either
-READ_WATCHED or READ_ONCE may be used. The R beats of a line are sent only
-after its ordering point has passed, its final data has arrived and no replay
-is pending (see `Read ordering point and replay`_).
+READ_WATCHED or READ_ONCE may be used.
+
+The R beats of a line are sent only after its ordering point has passed, its
+final data has arrived and no replay is pending (see `Read ordering point and
+replay`_).
 
 R beats follow AXI order per ID. The beats of one burst are sent together,
 and bursts of different IDs interleave only at burst boundaries. Each beat
@@ -669,8 +688,9 @@ of RETRY arrival. A CREDIT_GRANT is matched to the oldest request on the list
 of its home and class, and that request is sent again on the same lane with
 the same transaction ID, address, attributes and mask, and with
 ``allow_retry`` low. The home must accept it. The opcode is unchanged, except
-that a READ_WATCHED whose read has passed its ordering point in the meantime
-is sent again as READ_ONCE. A CREDIT_GRANT that finds no
+that a READ_WATCHED is chosen again by the rule of `Reads`_ in the cycle of
+the resend, so it is sent again as READ_ONCE if its read has reached its
+ordering point. A CREDIT_GRANT that finds no
 waiting request is counted and matched to the next RETRY of that home and
 class, which is then sent again at once.
 
@@ -736,6 +756,14 @@ changed. A poisoned line is operated on and its old value is answered with
 poison. When ``m_fab_dat_poison`` is set, the line is poisoned after the
 operation, whether or not compare-and-swap wrote it. It may snoop the bridge
 for the line, and the bridge then answers by the rules of `Snoops`_.
+
+H12. It gives GRANT, GRANT_DATA and CREDIT_GRANT to the bridge, and answers
+a read lane request that it does not hold by H4, without waiting for a
+message of the bridge about another line. A write's ownership request waits
+for the answers to older reads of its line, and a device read, CLEAN or
+INVALIDATE is sent only at its turn or ordering point, which waits for older
+writes to commit. A home that held one of these messages until the bridge
+wrote back another line could therefore deadlock.
 
 Snoops
 ------
@@ -811,6 +839,9 @@ Write rules
 * A write or atomic asks for ownership (or is sent) only after every older
   write and atomic to the same line has committed, whatever its stream or
   bits. So writes to one line commit in order of acceptance.
+* The lines of one burst share one acceptance. Those of a burst without
+  relaxed ordering commit in the order of the split, and those of a relaxed
+  burst in any order.
 * A device write and an atomic count as committed when their answer
   arrives.
 
@@ -833,8 +864,9 @@ write accepted before its AR. For writes of other IDs it includes those whose
 line was allocated first, and the outcome with a write of another ID whose
 burst was still being split is free.
 
-A read is watched from the cycle its READ_WATCHED is sent through the cycle
-its ordering point is reached. A watched read is marked for replay by:
+A read is watched from the cycle its READ_WATCHED is valid on the read lane
+through the cycle its ordering point is reached. A watched read is marked for
+replay by:
 
 * a SNP_INVALIDATE of its line,
 * a release of a write of its line,
@@ -912,9 +944,9 @@ COMPLETION of a CLEAN or INVALIDATE with one. Every error code maps to an AXI
 response by the table of `Inbound messages`_.
 
 A line result feeds the burst's B, worst first (DECERR, SLVERR, OKAY). Where
-an error code and poison arrive together, the error code sets RRESP and both
-are logged. AW poison alone gives OKAY. The R data of a line with an error
-code carries no meaning.
+an error code and poison arrive together, the error code sets RRESP, RUSER
+is 0 and both are logged. AW poison alone gives OKAY. The R data of a line
+with an error code carries no meaning.
 
 A released write discards the data, poison and error code of its grant. The
 line result and the poison of its write-back come from the grant in effect at
@@ -929,15 +961,20 @@ Timeouts
 
 The error unit makes a timeout tick every ``TIMEOUT`` x 256 cycles. A value of
 0 stops the ticks. The tick phase runs freely from reset, so the first tick
-comes ``TIMEOUT`` x 256 cycles after reset. A write to ``TIMEOUT`` applies to
-the period in progress, and a period already past the new value ends at the
-next 256-cycle boundary. A write in the last cycle before a boundary takes
-effect one boundary later. A tracker waits from the cycle
-it sends a request that has an answer until that answer arrives. A RETRY does
-not end the wait, and the resend after the credit grant starts a new one. The
-tracker times out at the third tick after it started waiting, so between 2 and
-3 tick periods later. An answer in the cycle of that tick wins and there is no
-timeout.
+comes ``TIMEOUT`` x 256 cycles after the first cycle after reset. A write to
+``TIMEOUT`` applies to the period in progress, and a period already past the
+new value ends at the next 256-cycle boundary. A write in the last cycle
+before a boundary takes effect one boundary later. Seen at the ports, a tick
+and the boundary at which a ``TIMEOUT`` write takes effect may come up to two
+cycles before this count.
+
+A tracker waits from the cycle it sends a request that has an answer until
+that answer arrives. A RETRY does not end the wait, and the resend after the
+credit grant starts a new one. The tracker times out at the third tick after
+it started waiting, so between 2 and 3 tick periods later. With ticks
+counted as above, an answer that arrives at the port before that tick wins
+and there is no timeout, but one that arrives within two cycles of the tick
+may win or lose.
 
 * A write tracker (ownership or device write) that times out is
   logged once per wait and keeps waiting. Nothing younger in its stream
@@ -945,7 +982,9 @@ timeout.
 * A read tracker (read, device read, CLEAN or INVALIDATE) that times out
   completes its line with SLVERR in its place. It keeps its tracker, finishes
   its fabric transaction (including a retry and resend), and discards the
-  late answer.
+  late answer without a log entry, as for an atomic. A read line times out
+  at most once, so the resend of a read that has already timed out is not
+  timed.
 * An atomic waits from the cycle its ATOMIC message is sent. At its timeout
   it is logged once as READ_TIMEOUT with its line address and completes as
   if ATOMIC_RESULT had arrived with SLVERR. It returns B SLVERR and an R
@@ -1008,6 +1047,7 @@ Registers
 ---------
 
 Registers are 32 bits wide. Unused bits read as zero and ignore writes.
+A read returns the registers as they stand in the cycle of its setup phase.
 A write to a read-only register completes without ``s_apb_pslverr`` and is
 ignored. A transfer to an offset outside the
 map gets ``s_apb_pslverr`` and reads zero.
@@ -1115,7 +1155,9 @@ cleared only by reset. Several errors in one cycle are all counted and all
 set their INT_STATUS bits. The log takes the first of them in the order
 front end, write tracker, read tracker, fabric port. The front end reports
 at most one error per cycle, so when AW and AR both find a local error in one
-cycle the AW error is reported first and the AR error one cycle later.
+cycle the AW error is reported first and the AR error one cycle later. The
+order in which errors of different messages reach the error unit, and so
+which of them is logged, is free.
 
 INT_STATUS, the log and the counters change two cycles after an error
 reaches the error unit, and ``irq`` follows INT_STATUS by one cycle. An error
@@ -1142,9 +1184,10 @@ A region with base above limit matches nothing.
 
 A change to a region, the default type or ``HOME_TABLE`` applies to every
 burst accepted from the second cycle after the APB transfer, and a burst
-accepted earlier may see either value. A change to ``CTRL.POISON_SLVERR``
-applies in the same way to lines whose first R beat leaves from the second
-cycle after the transfer.
+accepted earlier may see either value. ``CTRL.POISON_SLVERR`` is taken once
+per line, in the cycle the line's first R beat is first valid, and applies to
+every beat of that line. A change applies in the same way to lines whose
+first R beat is first valid from the second cycle after the transfer.
 
 Where requests meet
 -------------------
@@ -1168,10 +1211,16 @@ one line, same ID               returns the write's bytes or later data.
 A read and an older write to    As for the same ID if the write's line was
 one line, other ID              allocated first. Otherwise as for a younger
                                 write.
-A read and a younger write to   The write may take ownership while the read
-one line                        is outstanding. The read returns data from
-                                before or after the write, unless the write
-                                commits before the read's ordering point.
+A read and a younger write to   If the read line was allocated first, the
+one line                        write asks for ownership only after the read
+                                has its answer, so that answer holds data
+                                from before the write. If the write commits
+                                before the read's ordering point, the read
+                                replays and returns the write's bytes or
+                                later data. A read that replays for another
+                                reason, or whose line was allocated after
+                                the write's, returns data from before or
+                                after the write.
 A read and any write of its     The read returns the write's bytes or later
 line that commits before the    data, whatever the write's stream and age
 read's ordering point           (see `Read ordering point and replay`_).
@@ -1224,8 +1273,9 @@ A retry and a credit grant      Matched oldest first per home and class. A
 Two retires in one cycle        Cannot happen. One write is unlinked per
                                 cycle, and a device completion or atomic
                                 result waits for a cycle without a commit.
-W data before AW                ``s_axi_wready`` stays low until the beat's
-                                line holds a tracker.
+W data before AW                Up to two W beats can be accepted before
+                                their AW or their line's tracker. Later
+                                beats wait until the line holds a tracker.
 An AR and an AW accepted in     The AW is older.
 one cycle
 Local errors among tracked      B and R in order of acceptance per ID.
@@ -1253,10 +1303,10 @@ Ownership buffer write port     Used by W beats only. Grant data has its own
                                 overwrites it.
 Read data RAM                   Written only by inbound data and read only by
                                 R beats, so there is no arbitration.
-A timeout tick and the answer   The answer wins.
+A timeout tick and the answer   As stated under `Timeouts`_.
 in one cycle
-Two errors in one cycle         All are counted. The log takes the first in
-                                unit order.
+Two errors in one cycle         All are counted. Which one is logged is
+                                stated under `Registers`_.
 An APB write and an AXI         As stated under `Registers`_.
 acceptance
 A credit pulse and a message    Both take effect. The pulse's credit is
