@@ -37,6 +37,7 @@ type
   ReadState: enum { ReadWaiting, ReadRequested, ReadRetried, ReadReturned, ReadDone };
   CacheState: enum { CacheInvalid, CacheShared, CacheModified };
   HomePhase: enum { HomeIdle, HomeSnooping, HomeWaitAck };
+  StartKind: enum { StrictStreams, RelaxedStreams, ReadFirst };
 
   WriteTracker: record
     line: LineId;
@@ -55,11 +56,13 @@ type
     marked: boolean;
     data: Version;
     floor: Version;           -- ghost, line version when W0 became visible
+    late: array[WriteIndex] of boolean;  -- ghost, replay sent after the write asked
   end;
 
   BridgeState: record
     write: array[WriteIndex] of WriteTracker;
     read: ReadTrackerState;
+    read_first: boolean;      -- read accepted before W0
     credit_bank: array[RequestClass] of CreditCount;
   end;
 
@@ -75,6 +78,7 @@ type
     kind: RequestKind;
     bridge_wait: array[BridgeId] of boolean;
     owner: Agent;
+    owner_write: WriteIndex;  -- ghost, write whose grant made a bridge owner
     bridge_sharer: array[BridgeId] of boolean;
     core_sharer: boolean;
     memory: Version;
@@ -224,6 +228,12 @@ end;
 
 -- HOME
 
+procedure ClearOwner(l: LineId);
+begin
+  ClearAgent(home[l].owner);
+  undefine home[l].owner_write;
+end;
+
 procedure CloseTransaction(l: LineId);
 begin
   home[l].phase := HomeIdle;
@@ -276,6 +286,9 @@ begin
 
   if IsUnique(home[l].kind) then
     home[l].owner := requester;
+    if requester.kind = AgentBridge then
+      home[l].owner_write := t;
+    end;
     for b: BridgeId do
       home[l].bridge_sharer[b] := false;
     end;
@@ -315,7 +328,7 @@ begin
     cover "dirty core copy collected for own-without-data"
       kind = OwnWithoutData & core[l].data != home[l].memory;
     home[l].memory := core[l].data;
-    ClearAgent(home[l].owner);
+    ClearOwner(l);
     if IsUnique(kind) then
       DropCoreLine(l);
     else
@@ -347,8 +360,8 @@ begin
 end;
 
 -- Requests from the recorded owner wait until its write-back or release.
--- Only W0 is retried, which keeps the run short and covers a retry that
--- lands on the oldest write.
+-- Only W0 and the read are retried, which keeps the run short and covers a
+-- retry that lands on the oldest write and one that a younger write waits on.
 ruleset b: BridgeId; t: TrackerIndex do
   rule "home accepts bridge request"
     request[b][t].valid &
@@ -369,7 +382,7 @@ ruleset b: BridgeId; t: TrackerIndex do
   rule "home retries bridge request"
     request[b][t].valid &
     !request[b][t].credited &
-    t = 0 &
+    (t = 0 | t = ReadTracker) &
     retries_left > 0
   ==>
   var
@@ -394,7 +407,7 @@ ruleset b: BridgeId; l: LineId do
       home[l].phase = HomeWaitAck & IsBridge(home[l].requester, b);
     assert writeback[b][l].data >= home[l].memory "stale write-back";
     home[l].memory := writeback[b][l].data;
-    ClearAgent(home[l].owner);
+    ClearOwner(l);
     writeback[b][l].valid := false;
     undefine writeback[b][l].data;
     TryGrant(l);
@@ -410,7 +423,7 @@ ruleset b: BridgeId; l: LineId do
     if answer[b][l].kind = AnswerReleased then
       assert IsBridge(home[l].owner, b) "release from a bridge that does not own the line";
       assert home[l].memory = latest[l] "release leaves memory stale";
-      ClearAgent(home[l].owner);
+      ClearOwner(l);
     end;
     answer[b][l].valid := false;
     undefine answer[b][l].kind;
@@ -473,7 +486,24 @@ end;
 
 function OrderingPoint(b: BridgeId): boolean;
 begin
-  return bridge[b].write[0].state = WriteCommitted;
+  return bridge[b].read_first | bridge[b].write[0].state = WriteCommitted;
+end;
+
+function YoungerThanRead(b: BridgeId; w: WriteIndex): boolean;
+begin
+  return w = 1 | bridge[b].read_first;
+end;
+
+-- A write must not ask for ownership while an older read of its line is
+-- still waiting for data, because the home would hold that read until the
+-- write-back, which may wait in stream order behind other writes.
+function OlderReadAnswered(b: BridgeId; w: WriteIndex): boolean;
+begin
+  alias read: bridge[b].read do
+    return !YoungerThanRead(b, w) |
+           read.line != bridge[b].write[w].line |
+           read.state = ReadReturned | read.state = ReadDone;
+  end;
 end;
 
 function MayCommit(b: BridgeId; w: WriteIndex): boolean;
@@ -507,6 +537,9 @@ begin
     SendRequest(b, w, RequestOf(write.full), write.line, credited);
     write.state := WriteRequested;
   end;
+  if !credited & bridge[b].read.state != ReadDone then
+    bridge[b].read.late[w] := false;
+  end;
 end;
 
 procedure SendRead(b: BridgeId; credited: boolean);
@@ -526,10 +559,18 @@ end;
 -- looks the same to the home as a slower channel.
 procedure Advance(b: BridgeId);
 begin
-  alias write1: bridge[b].write[1] do
-    if write1.state = WriteWaiting &
-       (write1.line != bridge[b].write[0].line | OrderingPoint(b)) then
-      SendWrite(b, 1, false);
+  for w: WriteIndex do
+    alias write: bridge[b].write[w] do
+      if write.state = WriteWaiting &
+         (w = 0 | write.line != bridge[b].write[0].line |
+          bridge[b].write[0].state = WriteCommitted) then
+        if OlderReadAnswered(b, w) then
+          SendWrite(b, w, false);
+        else
+          cover "write behind another write waits for an older read"
+            bridge[b].read_first & bridge[b].write[0].state != WriteCommitted;
+        end;
+      end;
     end;
   end;
   alias read: bridge[b].read do
@@ -542,6 +583,11 @@ begin
         cover "read replayed" true;
         read.marked := false;
         undefine read.data;
+        for w: WriteIndex do
+          if YoungerThanRead(b, w) & bridge[b].write[w].line = read.line then
+            read.late[w] := bridge[b].write[w].state != WriteWaiting;
+          end;
+        end;
         SendRead(b, false);
       else
         assert read.data >= read.floor "read older than its ordering point";
@@ -549,6 +595,7 @@ begin
         undefine read.data;
         undefine read.watched;
         undefine read.floor;
+        undefine read.late;
       end;
     end;
   end;
@@ -580,7 +627,7 @@ ruleset b: BridgeId; w: WriteIndex do
         MarkReads(b, l);
       end;
     end;
-    if w = 0 then
+    if w = 0 & !bridge[b].read_first then
       bridge[b].read.floor := latest[bridge[b].read.line];
     end;
     Advance(b);
@@ -667,7 +714,8 @@ ruleset b: BridgeId; class: RequestClass do
 end;
 
 -- A granted write that may commit holds the snoop until its write-back
--- leaves. Any other granted write releases and asks again.
+-- leaves. Any other granted write releases and asks again once its older
+-- reads allow it.
 ruleset b: BridgeId; l: LineId do
   rule "bridge takes snoop"
     snoop[b][l].valid
@@ -700,7 +748,7 @@ ruleset b: BridgeId; l: LineId do
             undefine write.grant_data;
             SendAnswer(b, l, AnswerReleased);
             MarkReads(b, l);
-            SendWrite(b, w, false);
+            write.state := WriteWaiting;
           end;
         end;
       end;
@@ -712,13 +760,15 @@ ruleset b: BridgeId; l: LineId do
     if kind = SnoopInvalidate then
       MarkReads(b, l);
     end;
+    Advance(b);
   end;
 end;
 
 -- START
 
 procedure SetupBridge(b: BridgeId; line0: LineId; full0: boolean;
-                      line1: LineId; full1: boolean; relaxed1: boolean; read_line: LineId);
+                      line1: LineId; full1: boolean; relaxed1: boolean;
+                      read_line: LineId; read_first: boolean);
 begin
   for w: WriteIndex do
     alias write: bridge[b].write[w] do
@@ -740,8 +790,16 @@ begin
     read.marked := false;
     undefine read.watched;
     undefine read.data;
-    undefine read.floor;
+    if read_first then
+      read.floor := 0;
+    else
+      undefine read.floor;
+    end;
+    for w: WriteIndex do
+      read.late[w] := false;
+    end;
   end;
+  bridge[b].read_first := read_first;
   for t: TrackerIndex do
     ClearRequest(b, t);
     response[b][t].valid := false;
@@ -764,11 +822,13 @@ begin
   seen_w1[b] := false;
 end;
 
--- The first bridge writes x then y (partial) and reads y. The second writes
--- y (partial) then x and reads x, so the two streams cross. W1 of the first
--- bridge is strict in one start state and relaxed, without a retry, in the
--- other.
-ruleset relaxed: boolean do
+-- The first bridge writes x then y (partial) and reads y between the two.
+-- The second writes y (partial) then x and reads x between the two, so the
+-- two streams cross. W1 of the first bridge is strict, or relaxed without a
+-- retry. In the read-first start the first bridge instead reads x, then
+-- writes y and x (both full), so its W1 is younger than a read of its line
+-- and also waits in stream order behind W0.
+ruleset start: StartKind do
   startstate "configured"
   var
     x: LineId;
@@ -787,10 +847,12 @@ ruleset relaxed: boolean do
 
     first := true;
     for b: BridgeId do
-      if first then
-        SetupBridge(b, x, true, y, false, relaxed, y);
+      if !first then
+        SetupBridge(b, y, false, x, true, false, x, false);
+      elsif start = ReadFirst then
+        SetupBridge(b, y, true, x, true, false, x, true);
       else
-        SetupBridge(b, y, false, x, true, false, x);
+        SetupBridge(b, x, true, y, false, start = RelaxedStreams, y, false);
       end;
       first := false;
     end;
@@ -807,7 +869,7 @@ ruleset relaxed: boolean do
         home[l].bridge_wait[b] := false;
         home[l].bridge_sharer[b] := false;
       end;
-      ClearAgent(home[l].owner);
+      ClearOwner(l);
       home[l].core_sharer := true;
       home[l].memory := 0;
       latest[l] := 0;
@@ -815,14 +877,13 @@ ruleset relaxed: boolean do
 
     core_writes_left := CoreWriteLimit;
     core_requests_left := CoreRequestLimit;
-    if relaxed then
+    if start = RelaxedStreams then
       retries_left := 0;
     else
       retries_left := RetryLimit;
     end;
 
     for b: BridgeId do
-      SendWrite(b, 0, false);
       Advance(b);
     end;
   end;
@@ -850,6 +911,24 @@ cover "request waits for the write-back of its own bridge"
     home[request[b][t].line].phase = HomeIdle &
     IsBridge(home[request[b][t].line].owner, b)
   end end;
+
+-- A replay sent after the write asked may wait for that write, because the
+-- write can already hold its grant when the replay leaves.
+function HeldBehindYoungerWrite(b: BridgeId): boolean;
+var
+  l: LineId;
+  w: WriteIndex;
+begin
+  if !request[b][ReadTracker].valid then
+    return false;
+  end;
+  l := request[b][ReadTracker].line;
+  if !IsBridge(home[l].owner, b) then
+    return false;
+  end;
+  w := home[l].owner_write;
+  return YoungerThanRead(b, w) & !bridge[b].read.late[w];
+end;
 
 function GrantedWrites(l: LineId): 0..4;
 var
@@ -904,6 +983,11 @@ invariant "observer never sees W1 with W0 stale"
   forall b: BridgeId do
     (seen_w1[b] & core[bridge[b].write[0].line].state != CacheInvalid)
       -> core[bridge[b].write[0].line].data >= bridge[b].write[0].version
+  end;
+
+invariant "no read held behind a younger write"
+  forall b: BridgeId do
+    !HeldBehindYoungerWrite(b)
   end;
 
 liveness "every bridge transaction completes"
