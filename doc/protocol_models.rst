@@ -11,13 +11,23 @@ the snoop decision, the commit unit and the credits. Both run with rumur
 Message model
 -------------
 
-Each bridge has one ordered stream of two writes, W0 then W1, and one read
-that is ordered after W0. The two streams cross on two lines (x and y):
+Each bridge has one ordered stream of two writes, W0 then W1, and one read.
+In two of the three start states the read is accepted between the writes,
+so it is ordered after W0 and is older than W1. The two streams cross on two
+lines (x and y):
 
-- The first bridge writes x (full line) then y (partial line) and reads y.
-- The second bridge writes y (partial line) then x (full line) and reads x.
+- The first bridge writes x (full line), reads y and writes y (partial
+  line).
+- The second bridge writes y (partial line), reads x and writes x (full
+  line).
 - W0 is always strict. W1 of the first bridge is strict in one start state
   and relaxed in the other.
+
+In the third start state the first bridge reads x, then writes y and x (both
+full lines, W1 strict), and the second bridge is as above. The read has no
+older write and is unwatched. Its W1 is younger than the read and waits in
+stream order behind W0, so a read held behind W1 would also wait for W0,
+which its own order does not require.
 
 The home keeps a directory (owner, bridge sharers, core sharer) and memory
 for each line, and serves one transaction per line at a time. The core cache
@@ -33,7 +43,10 @@ The bridge messages are the ones of the fabric port: own-without-data and
 own-with-data, snapshot read watched and unwatched, grant with and without
 data, read data, retry, credit grant, completion acknowledgement,
 snoop-invalidate, snoop-share, the snoop answers invalid and released, and
-the write-back that carries ownership. We assume no ordering on any channel.
+the write-back that carries ownership. A write asks for ownership, and asks
+again after a release, only when every older read of its line has its read
+data. A retried read does not count as answered. A replay sent after the
+write asked does not stop the write. We assume no ordering on any channel.
 Each tracker has at most one request and one response in flight, and each
 line and agent at most one snoop, answer, write-back and acknowledgement, so
 each message has a dedicated slot and any slot may be delivered next. A second
@@ -43,7 +56,8 @@ expect in its current state, stops the run with an error.
 To keep the run short, a step that only sends is taken at once (initial
 requests, the re-request after a release, the replay request), because a
 later send looks the same to the home as a slower channel. The home retries
-at most one request per run, and only W0 of the strict start state.
+at most one request per run, either W0 or the read, and never in the relaxed
+start state.
 
 Pipeline model
 --------------
@@ -108,6 +122,17 @@ Checks
      - No snoop reaches a bridge while a grant of that line is on its way
        to it (assertion).
    * - message
+     - The home never holds a read of a bridge (H4) behind the grant of a
+       younger write of that bridge. Age is a ghost order, and a replay
+       sent after the write asked is exempt (invariant on a ghost record of
+       the write whose grant made the bridge owner).
+   * - message
+     - The home makes no grant, read answer or credit grant wait for a
+       message about another line (H12). This is checked by inspection,
+       because every home rule reads only the directory entry and the
+       message slots of its own line, and a credit grant is sent in the
+       same step as its retry.
+   * - message
      - Deadlock: no reachable state without an enabled rule, except the
        final state. Progress: from every reachable state all bridge
        transactions can still complete (rumur ``liveness``).
@@ -133,8 +158,9 @@ Checks
 
 Each model also carries ``cover`` statements for the events its checks rely
 on, such as a hold, a release by snoop-share, a replay, a credit grant ahead
-of its retry, a write-back ahead of its acknowledgement, a snoop that meets
-the commit of its write and a continuation commit. A cover that is not hit
+of its retry, a write-back ahead of its acknowledgement, a write that waits
+behind another write for an older read of its line, a snoop that meets the
+commit of its write and a continuation commit. A cover that is not hit
 fails the run.
 
 Results
@@ -144,7 +170,7 @@ Results
 --deadlock-detection stuck``, compiles it with ``-O2 -mcx16`` and fails on
 any error, violated property or missed cover. The run below used rumur
 v2025.02.02 on a shared machine with two verifier threads. The full target
-took 3 minutes 58 seconds including generation and compilation.
+took 3 minutes 21 seconds including generation and compilation.
 
 .. list-table::
    :header-rows: 1
@@ -155,14 +181,14 @@ took 3 minutes 58 seconds including generation and compilation.
      - Time
      - Result
    * - ``iocb_protocol.m``
-     - 3,311,686
-     - 12,013,127
-     - 137 s
+     - 1,233,330
+     - 4,450,855
+     - 75 s
      - no error
    * - ``iocb_pipeline.m``
      - 1,514,440
      - 6,168,978
-     - 84 s
+     - 102 s
      - no error
 
 The longest snoop answer in the pipeline model takes 4 cycles at depth 2
@@ -176,8 +202,12 @@ Message model:
 
 - W0 and W1 on one line, and streams that do not cross. We dropped these
   start states to keep the run well inside five minutes.
-- Retries of W1 and of reads, and a second retry. Reads use the same
-  per-class credit path as writes.
+- Retries of W1 and a second retry.
+- A read ahead of both writes on the second bridge, or ahead of a relaxed
+  W1.
+- Device reads and the device turn. The hang that a held read can cause
+  through device order is not modelled, and the invariant on held reads
+  checks its cause instead.
 - Core evictions, more than one core request and more than one core write.
 - Device writes, atomics, barriers, clean and invalidate, poison and error
   codes, the no-snoop attribute, several home nodes, ID-based ordering and
@@ -215,6 +245,16 @@ Message level:
    way, and the home waits for it. From a sharer it means nothing is owed.
 #. The home holds all requests from the recorded owner, snapshot reads
    included, until that owner's write-back or release arrives.
+#. A write asks for ownership, and asks again after a release, only once
+   every read of its line accepted before it has its read data. Otherwise
+   the home holds that read (H4) until the write-back, which can wait in
+   stream order behind a write that is younger than the read. A replay
+   that leaves after the write asked does not hold the write back, and the
+   home may then hold the replay until the write-back. Device reads are
+   never replayed, so no device access waits for a held replay.
+#. The home gives GRANT, GRANT_DATA and CREDIT_GRANT, and answers a read
+   request that it does not hold by H4, without waiting for a bridge
+   message about another line (H12). The rule above relies on it.
 #. The home does not snoop the requester. A bridge that asks for ownership of
    a line it watches is dropped from the sharer list without a snoop.
 #. Each loss of ownership by the bridge (its own commit, or a release
@@ -312,9 +352,9 @@ bridge, a home and two cores.
      - The snoop overtakes the grant, finds no granted write and is answered
        invalid while the bridge is about to own X.
    * - 5
-     - W1 to Y is granted and not yet committed. The bridge then sends a
-       snapshot read of Y for an older read.
-     - The home holds the read until W1's write-back or release arrives.
+     - W1 to Y is granted and not yet committed. The bridge then sends the
+       replay of an older read of Y.
+     - The home holds the replay until W1's write-back or release arrives.
      - The home snoops the bridge for its own read.
    * - 6
      - Stream W0 to X, read of Y, relaxed W1 to Y. The read is served
@@ -362,3 +402,12 @@ bridge, a home and two cores.
      - The second asks for ownership and commits only after its grant.
      - The continuation commits the ungranted write and sends a second
        write-back of X.
+   * - 13
+     - On one ID, AR of a full line X, then AW of a full line Y, then AW of
+       the full line X, with W data at once. The home answers reads after
+       30 cycles, grants X at once and grants Y only after 400 cycles.
+     - OWN_NODATA for X leaves only after the READ_DATA of X. R of X comes
+       after the home's read latency, and all three bursts complete.
+     - OWN_NODATA for X leaves with the read, and the home grants X first.
+       It then holds the read of X until the write-back of X, which waits
+       for Y in stream order.
