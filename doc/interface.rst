@@ -300,9 +300,10 @@ For a coherent or non-coherent line the bridge then:
 
   * the line's data is complete,
   * no older write or atomic to the same line is still live,
-  * every read line of the same line allocated before the write has the
-    answer to its request (READ_DATA or COMPLETION), whatever its ID, and
-    including device reads, CLEAN and INVALIDATE but not atomics,
+  * every read line of the same line that was accepted before the write, or
+    allocated before it, has the answer to its request (READ_DATA or
+    COMPLETION), whatever its ID, and including device reads, CLEAN and
+    INVALIDATE but not atomics,
   * no unfinished barrier is ahead of the write,
 
 * acknowledges the grant with GRANT_ACK,
@@ -759,7 +760,8 @@ for the line, and the bridge then answers by the rules of `Snoops`_.
 
 H12. It gives GRANT, GRANT_DATA and CREDIT_GRANT to the bridge, and answers
 a read lane request that it does not hold by H4, without waiting for a
-message of the bridge about another line. A write's ownership request waits
+request or data message of the bridge about another line. A write's
+ownership request waits
 for the answers to older reads of its line, and a device read, CLEAN or
 INVALIDATE is sent only at its turn or ordering point, which waits for older
 writes to commit. A home that held one of these messages until the bridge
@@ -834,8 +836,9 @@ Write rules
 
 * A write or atomic without relaxed ordering commits only after every older
   write and atomic on its list has committed, including relaxed ones.
-* A relaxed write or atomic is unordered except for the same-line rule and
-  barriers.
+* A relaxed write or atomic is unordered except for the same-line rule,
+  barriers and, for a write, the wait for older reads of its line (see
+  `Writes`_).
 * A write or atomic asks for ownership (or is sent) only after every older
   write and atomic to the same line has committed, whatever its stream or
   bits. So writes to one line commit in order of acceptance.
@@ -1211,15 +1214,13 @@ one line, same ID               returns the write's bytes or later data.
 A read and an older write to    As for the same ID if the write's line was
 one line, other ID              allocated first. Otherwise as for a younger
                                 write.
-A read and a younger write to   If the read line was allocated first, the
-one line                        write asks for ownership only after the read
-                                has its answer, so that answer holds data
-                                from before the write. If the write commits
-                                before the read's ordering point, the read
-                                replays and returns the write's bytes or
-                                later data. A read that replays for another
-                                reason, or whose line was allocated after
-                                the write's, returns data from before or
+A read and a younger write to   The write asks for ownership only after the
+one line                        read has its answer, so that answer holds
+                                data from before the write. If the write
+                                commits before the read's ordering point,
+                                the read replays and returns the write's
+                                bytes or later data. A read that replays for
+                                another reason returns data from before or
                                 after the write.
 A read and any write of its     The read returns the write's bytes or later
 line that commits before the    data, whatever the write's stream and age
