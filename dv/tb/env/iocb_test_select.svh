@@ -125,6 +125,12 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "younger_reset": begin iocb_test_younger_reset test = new(env); return test; end
     "hold_link_wait": begin iocb_test_hold_link_wait test = new(env); return test; end
     "hold_device_region": begin iocb_test_hold_device_region test = new(env); return test; end
+    "region_change_hang": begin iocb_test_region_change_hang test = new(env, 0); return test; end
+    "region_change_timeout": begin iocb_test_region_change_hang test = new(env, 1); return test; end
+    "read_behind_younger_own": begin iocb_test_read_behind_younger_own test = new(env); return test; end
+    "own_after_read_answer": begin iocb_test_own_after_read_answer test = new(env); return test; end
+    "own_not_behind_answered_read": begin iocb_test_own_not_behind_answered_read test = new(env); return test; end
+    "watched_after_credit": begin iocb_test_watched_after_credit test = new(env); return test; end
     "atomic_aw_poison": begin iocb_test_atomic_aw_poison test = new(env); return test; end
     "invalidate_attributes": begin iocb_test_invalidate_attributes test = new(env); return test; end
     "read_error_order": begin iocb_test_read_error_order test = new(env); return test; end
