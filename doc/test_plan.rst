@@ -481,6 +481,55 @@ Tests
        for ownership after the READ_DATA, and the device write must leave
        after it. Both B of ID 2 must be OKAY. The ownership hold is not
        built, so both builds are listed as known issues.
+   * - later writes across a region change under a device read
+     - top_region_change_hang_small, _mid, _full,
+       top_region_change_timeout_small, _mid
+     - region 7 makes the device pages P and P + 1. A device read of ID 4
+       to line X in P is held at the home, or answered RETRY with its
+       CREDIT_GRANT kept back. Region 0 then makes P coherent, and a device
+       write of ID 2 to P + 1 and a full write of ID 2 to X follow from the
+       third cycle after the APB transfer. The home lets the read go once X
+       is granted, or 60 cycles after the AW of X. The read and both writes
+       must complete with OKAY within 6,000 cycles of the AW of X. The
+       timeout tests set TIMEOUT to 1, and in both tests ERR_COUNT of
+       READ_TIMEOUT must read zero at the end.
+   * - read ahead of a later write of its line granted at once
+     - top_read_behind_younger_own_small, _mid, _full
+     - a read of ID n to X, then writes of ID n to Y and X, for n = 1, 3, 5
+       and 7, with X full or partial and the writes zero or two cycles after
+       the AR. Reads take 30 cycles at the home, X is granted in 2 cycles
+       and Y no earlier than 400 cycles after the AR. RLAST of X must come
+       within 58 cycles of the AR plus one line of beats (idle request bound
+       of 4, the 30-cycle read and a margin of 24).
+   * - ownership after the answer of older reads of the line
+     - top_own_after_read_answer_small, _mid
+     - a read of X waits at the home, and a write of X is accepted after the
+       read's request has left. The home lets the read go 60 cycles after
+       the AW. The write must ask for ownership only after the answer to the
+       read. The pairs are: reads and writes of ID 3, a read of ID 3 and a
+       partial write of ID 5, a watched read of ID 1 behind a held write of
+       ID 1 and a write of ID 6, a CLEAN and a write of ID 4, an INVALIDATE
+       of ID 4 and a partial write of ID 6, two device reads of ID 4 whose
+       page is made coherent before the write (ID 2, or a partial write of
+       ID 4), a non-coherent read of ID 3 and a write of ID 5, and a relaxed
+       read and a write of ID 2.
+   * - write beside a read that has its answer
+     - top_own_not_behind_answered_read_small
+     - a write of ID 1 to B is held at the home, so a read of ID 1 to X is
+       sent as READ_WATCHED and waits for its ordering point. After the
+       READ_DATA of X, a full or partial write of X from ID 5 or ID 6 must
+       ask for ownership and be written back within 200 cycles of its AW,
+       while B is still held.
+   * - read opcode after a wait for a read-lane credit
+     - top_watched_after_credit_small, _mid, _full
+     - the home gives one read-lane credit. A write of ID 2 to Y, full or
+       partial, waits for its grant, and a read of ID 3 to Z takes the
+       credit, whose return the home holds. A read of ID 2 to X follows. Y
+       is granted 20 cycles later, and the credit comes back 60 or 10 cycles
+       after the write-back of Y. X must be sent as READ_ONCE. In two more
+       cases the first READ_WATCHED of X is answered RETRY, and its
+       CREDIT_GRANT comes before or after the write-back of Y while the
+       credit is held. The resend must be READ_ONCE.
    * - error lines and the read ordering point
      - top_read_error_order_small, _mid
      - a one- or two-line read of ID 3 whose first line gets DATA_ERROR,
