@@ -30,6 +30,9 @@ class iocb_env;
   int    snoop_limit = 24;
   string test_name;
   bit    trace;
+  bit    check_reset_outputs;           // fail on an output of the Reset section high while rst_n is low
+  int    reset_low_cycles;              // consecutive cycles with rst_n low, up to this one
+  int    reset_cycles_checked;
 
   // Fabric observations
   int released_snoops;
@@ -86,6 +89,8 @@ class iocb_env;
       in_reset = 0;
       reset_done_cycle = cycle;
     end
+    reset_low_cycles = axi_vif.rst_n ? 0 : reset_low_cycles + 1;
+    if (check_reset_outputs && !axi_vif.rst_n) reset_outputs_low();
     if (trace) trace_fabric();
 
     // Changes to memory are taken before B and R of the same cycle, so that
@@ -240,6 +245,40 @@ class iocb_env;
     reset_hold_end();
     wait_reset_release();
   endtask
+
+  // Exactly the given number of cycles with rst_n low.
+  task reset_pulse(int cycles);
+    reset_hold_begin();
+    @(posedge axi_vif.clk);
+    master.forget();
+    scoreboard.forget();
+    repeat (cycles - 1) @(posedge axi_vif.clk);
+    reset_hold_end();
+    wait_reset_release();
+  endtask
+
+  function void reset_outputs_low();
+    string high = "";
+    reset_cycles_checked++;
+    if (axi_vif.awready) high = {high, " s_axi_awready"};
+    if (axi_vif.wready) high = {high, " s_axi_wready"};
+    if (axi_vif.arready) high = {high, " s_axi_arready"};
+    if (axi_vif.bvalid) high = {high, " s_axi_bvalid"};
+    if (axi_vif.rvalid) high = {high, " s_axi_rvalid"};
+    if (apb_vif.pready) high = {high, " s_apb_pready"};
+    if (fabric_vif.m_fab_link_req) high = {high, " m_fab_link_req"};
+    if (fabric_vif.m_fab_rreq_valid) high = {high, " m_fab_rreq_valid"};
+    if (fabric_vif.m_fab_wreq_valid) high = {high, " m_fab_wreq_valid"};
+    if (fabric_vif.m_fab_dat_valid) high = {high, " m_fab_dat_valid"};
+    if (fabric_vif.m_fab_rsp_valid) high = {high, " m_fab_rsp_valid"};
+    if (fabric_vif.s_fab_snp_credit) high = {high, " s_fab_snp_credit"};
+    if (fabric_vif.s_fab_rsp_credit) high = {high, " s_fab_rsp_credit"};
+    if (fabric_vif.s_fab_dat_credit) high = {high, " s_fab_dat_credit"};
+    if (apb_vif.irq) high = {high, " irq"};
+    if (high != "")
+      fail($sformatf("cycle %0d, cycle %0d of rst_n low:%s high, expected low in every cycle with rst_n low (Interface specification, Reset)",
+                     cycle, reset_low_cycles, high));
+  endfunction
 
   task start();
     master.drive_idle();
