@@ -128,6 +128,10 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "atomic_aw_poison": begin iocb_test_atomic_aw_poison test = new(env); return test; end
     "invalidate_attributes": begin iocb_test_invalidate_attributes test = new(env); return test; end
     "read_error_order": begin iocb_test_read_error_order test = new(env); return test; end
+    "b_after_last_w": begin iocb_test_b_after_last_w test = new(env); return test; end
+    "w_before_aw": begin iocb_test_w_before_aw test = new(env); return test; end
+    "poison_slverr_timing": begin iocb_test_poison_slverr_timing test = new(env); return test; end
+    "irq_in_reset": begin iocb_test_irq_in_reset test = new(env); return test; end
     default: return null;
   endcase
 endfunction
