@@ -496,6 +496,43 @@ Tests
        the scoreboard checks the ordering point at the first beat of every
        line that reached the fabric, error lines included. Two passes, the
        second with AXI backpressure.
+   * - B after the last W beat
+     - top_b_after_last_w_small, _mid
+     - an unmapped INCR burst of 16 full beats, a FIXED burst of 8 beats, a
+       barrier with AWLEN 7, an atomic with AWLEN 3, an atomic of 2 bytes,
+       an atomic to an unmapped page and a tracked INCR burst of 16 beats,
+       with W offered in 15% of cycles. They are written one at a time, then
+       queued together on IDs 1 and 2, and last with W offered 24 cycles
+       ahead of an AW that is held back. B must be valid only from the cycle
+       after the handshake of its burst's last W beat, stay stable without
+       BREADY and carry DECERR, SLVERR or OKAY as its burst requires in
+       per-ID order. No W beat may be taken before its AW.
+   * - POISON_SLVERR chosen once per line
+     - top_poison_slverr_timing_small, _mid
+     - a poisoned line is read with R always ready and a fixed memory
+       latency of 30 cycles, and CTRL.POISON_SLVERR is flipped (both ways)
+       so that its access phase falls k cycles before the first R beat is
+       valid, k from -5 to 9 for a single full beat and -5 to 2 for eight
+       beats of 8 bytes. A line whose first beat is valid from the second
+       cycle after the access phase must use the new value. For k of 0 and
+       1, and for lines already on R, either value is accepted, but every
+       beat of a line must carry the setting of its first beat. The test
+       fails unless k of 0 to 6 (single beat) and -3 to 0 (eight beats)
+       were reached. A poisoned line also waits behind a poisoned beat of
+       its ID held on R, CTRL is flipped and RREADY rises 50 cycles later,
+       so the line must use the new value. RRESP, RUSER, RID, RLAST and
+       RDATA must stay stable while RREADY is low. Lines with DATA_ERROR or
+       NONEXISTENT and poison must return SLVERR or DECERR with RUSER 0
+       under both settings.
+   * - outputs in every cycle of reset
+     - top_irq_in_reset_small, _mid
+     - from power-up with random flop state and through every later reset,
+       the AXI readies and valids, ``s_apb_pready``, the link request, every
+       fabric valid, every credit output and ``irq`` must be low in each
+       cycle with ``rst_n`` low, the first one included. With INT_MASK
+       0x3FF an AW to an unmapped page raises ``irq``, and ``rst_n`` is held
+       low for 1, 2 or 3 cycles, 0 to 2 cycles later. ``irq`` must be low
+       after reset.
 
 Far atomics
 -----------
