@@ -502,11 +502,19 @@ Tests
        barrier with AWLEN 7, an atomic with AWLEN 3, an atomic of 2 bytes,
        an atomic to an unmapped page and a tracked INCR burst of 16 beats,
        with W offered in 15% of cycles. They are written one at a time, then
-       queued together on IDs 1 and 2, and last with W offered 24 cycles
-       ahead of an AW that is held back. B must be valid only from the cycle
-       after the handshake of its burst's last W beat, stay stable without
-       BREADY and carry DECERR, SLVERR or OKAY as its burst requires in
-       per-ID order. No W beat may be taken before its AW.
+       queued together on IDs 1 and 2 (the second time with BREADY in 40%
+       of cycles), and last with W offered 24 cycles ahead of an AW that is
+       held back. B must be valid only from the cycle after the handshake of
+       its burst's last W beat, stay stable without BREADY and carry DECERR,
+       SLVERR or OKAY as its burst requires in per-ID order. B of every
+       locally completed burst comes too early, so both builds are listed
+       as known issues.
+   * - W before AW
+     - top_w_before_aw_small, _mid
+     - each burst of the test above offers its W beats while its AW is held
+       back for 24 cycles, and no W beat may be taken before the AW is
+       accepted. Two beats are taken, so both builds are listed as known
+       issues.
    * - POISON_SLVERR chosen once per line
      - top_poison_slverr_timing_small, _mid
      - a poisoned line is read with R always ready and a fixed memory
@@ -523,7 +531,8 @@ Tests
        so the line must use the new value. RRESP, RUSER, RID, RLAST and
        RDATA must stay stable while RREADY is low. Lines with DATA_ERROR or
        NONEXISTENT and poison must return SLVERR or DECERR with RUSER 0
-       under both settings.
+       under both settings. The setting is taken per beat, so both builds
+       are listed as known issues.
    * - outputs in every cycle of reset
      - top_irq_in_reset_small, _mid
      - from power-up with random flop state and through every later reset,
@@ -532,7 +541,8 @@ Tests
        cycle with ``rst_n`` low, the first one included. With INT_MASK
        0x3FF an AW to an unmapped page raises ``irq``, and ``rst_n`` is held
        low for 1, 2 or 3 cycles, 0 to 2 cycles later. ``irq`` must be low
-       after reset.
+       after reset. It is high in the first cycle of reset, so both builds
+       are listed as known issues.
 
 Far atomics
 -----------

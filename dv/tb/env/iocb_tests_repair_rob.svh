@@ -252,13 +252,15 @@ endclass
 // POISON_SLVERR CHOSEN ONCE PER LINE
 // A poisoned line is read with R always ready while CTRL.POISON_SLVERR is
 // flipped with its access phase k cycles before the line's first R beat is
-// first valid. Single-beat reads sweep k over 0 to 6 and reads of eight 8-byte
-// beats over -3 to 0. A line whose first beat is valid from the second cycle
-// after the access phase must use the new value, and every beat of a line
-// takes the setting of its first beat. A poisoned line also waits behind a
-// poisoned burst of its ID whose beat is held on R while CTRL flips, and
-// RREADY rises 50 cycles later. Lines with an error code and poison must
-// return the mapped response with RUSER 0 under either setting.
+// first valid. Single-beat reads aim k from -5 to 9 and must reach 0 to 6,
+// and reads of eight 8-byte beats aim k from -5 to 2 and must reach -3 to 0.
+// A line whose first beat is valid from the second cycle after the access
+// phase (k of 2 or more) must use the new value. Other lines may use either,
+// but every beat of a line takes the setting of its first beat. A poisoned
+// line also waits behind a poisoned burst of its ID whose beat is held on R
+// while CTRL flips, and RREADY rises 50 cycles later. Lines with an error
+// code and poison must return the mapped response with RUSER 0 under either
+// setting.
 class iocb_r_track;
   iocb_axi_burst burst;
   int            beat;
