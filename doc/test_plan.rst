@@ -497,7 +497,7 @@ Tests
        line that reached the fabric, error lines included. Two passes, the
        second with AXI backpressure.
    * - B after the last W beat
-     - top_b_after_last_w_small, _mid
+     - top_b_after_last_w_small, _mid, _full
      - an unmapped INCR burst of 16 full beats, a FIXED burst of 8 beats, a
        barrier with AWLEN 7, an atomic with AWLEN 3, an atomic of 2 bytes,
        an atomic to an unmapped page and a tracked INCR burst of 16 beats,
@@ -507,16 +507,16 @@ Tests
        held back. B must be valid only from the cycle after the handshake of
        its burst's last W beat, stay stable without BREADY and carry DECERR,
        SLVERR or OKAY as its burst requires in per-ID order. B of every
-       locally completed burst comes too early, so both builds are listed
-       as known issues.
+       locally completed burst comes too early, so all three builds are
+       listed as known issues.
    * - W before AW
-     - top_w_before_aw_small, _mid
+     - top_w_before_aw_small, _mid, _full
      - each burst of the test above offers its W beats while its AW is held
        back for 24 cycles, and no W beat may be taken before the AW is
-       accepted. Two beats are taken, so both builds are listed as known
-       issues.
+       accepted. Two beats are taken, so all three builds are listed as
+       known issues.
    * - POISON_SLVERR chosen once per line
-     - top_poison_slverr_timing_small, _mid
+     - top_poison_slverr_timing_small, _mid, _full
      - a poisoned line is read with R always ready and a fixed memory
        latency of 30 cycles, and CTRL.POISON_SLVERR is flipped (both ways)
        so that its access phase falls k cycles before the first R beat is
@@ -531,18 +531,18 @@ Tests
        so the line must use the new value. RRESP, RUSER, RID, RLAST and
        RDATA must stay stable while RREADY is low. Lines with DATA_ERROR or
        NONEXISTENT and poison must return SLVERR or DECERR with RUSER 0
-       under both settings. The setting is taken per beat, so both builds
-       are listed as known issues.
+       under both settings. The setting is taken per beat, so all three
+       builds are listed as known issues.
    * - outputs in every cycle of reset
-     - top_irq_in_reset_small, _mid
+     - top_irq_in_reset_small, _mid, _full
      - from power-up with random flop state and through every later reset,
        the AXI readies and valids, ``s_apb_pready``, the link request, every
        fabric valid, every credit output and ``irq`` must be low in each
        cycle with ``rst_n`` low, the first one included. With INT_MASK
        0x3FF an AW to an unmapped page raises ``irq``, and ``rst_n`` is held
        low for 1, 2 or 3 cycles, 0 to 2 cycles later. ``irq`` must be low
-       after reset. It is high in the first cycle of reset, so both builds
-       are listed as known issues.
+       after reset. It is high in the first cycle of reset, so all three
+       builds are listed as known issues.
 
 Far atomics
 -----------
