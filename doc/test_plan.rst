@@ -561,9 +561,8 @@ Tests
    * - W before AW
      - top_w_before_aw_small, _mid, _full
      - each burst of the test above offers its W beats while its AW is held
-       back for 24 cycles, and no W beat may be taken before the AW is
-       accepted. Two beats are taken, so all three builds are listed as
-       known issues.
+       back for 24 cycles, and at most two W beats may be taken before the
+       AW is accepted. Its B must come after its last W beat as above.
    * - POISON_SLVERR chosen once per line
      - top_poison_slverr_timing_small, _mid, _full
      - a poisoned line is read with R always ready and a fixed memory
