@@ -526,7 +526,9 @@ write keeps the set of barriers that were incomplete at its allocation.
 set leaves ``wt_busy``, at most one per cycle, lowest entry first.
 
 The error unit has two stages. Status, log and counts change two cycles after
-a report reaches it, and ``irq`` follows INT_STATUS by one cycle. Every report
+a report reaches it, and ``irq`` follows INT_STATUS by one cycle. The ``irq``
+register clears at the first edge of reset, so its output is gated with
+``rst_n`` like the other outputs and is low in every reset cycle. Every report
 carries the address or line, ID and tag that the log takes, so the error unit
 reads no tracker state. The front end reports at most one error per cycle, AW
 first, so an AR error waits one cycle. The fabric port reports a protocol

@@ -311,6 +311,9 @@ module iocb_error_unit #(
   assign log_id = log_id_reg;
   assign log_tag = log_tag_reg;
   assign err_counts = counts_reg;
-  assign irq = irq_reg;
+
+  // irq_reg clears only at the first edge of reset, so the output is gated
+  // to keep irq low in the reset cycle before that edge.
+  assign irq = irq_reg && rst_n;
 
 endmodule

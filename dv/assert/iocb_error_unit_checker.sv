@@ -90,6 +90,10 @@ module iocb_error_unit_checker #(
       $past(rst_n) |-> irq == |($past(int_status) & $past(int_mask)))
   else $error("%m: irq %0b does not follow INT_STATUS and INT_MASK", irq);
 
+  irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq)
+  else $error("%m: irq high with rst_n low");
+
   // LOG
   log_holds_first :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -107,7 +107,8 @@ module iocb_top_checker #(
           && !s_fab_dat_credit)
   else $error("%m: fabric valid, credit or link request high in reset");
 
-  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !irq)
+  // The irq output is gated with rst_n and is checked from the first cycle.
+  assert property (@(posedge clk) !rst_n |-> !irq)
   else $error("%m: irq high in reset");
 
 endmodule
