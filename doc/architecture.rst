@@ -1626,6 +1626,15 @@ cycle of the line's last row write the front end pulses ``line_done`` with the
 line's final 64-bit byte mask. Beats are counted from AWLEN and WLAST is
 ignored. A line whose strobes are all zero still completes with an empty mask.
 
+The W route takes bursts in AW order. The entry of a burst's last line, or
+the single dropped entry of a burst without lines, carries the burst's B
+index. One cycle after that entry takes its last beat the front end pulses
+``wlast`` with the index, and the B table sends no B before it. A burst
+without lines, a barrier or a locally completed atomic can otherwise be done
+long before its W beats arrive. A tracked line commits only after its
+``line_done``, so ``wlast`` always comes first for tracked bursts and costs
+them no B cycle.
+
 Allocation
 ~~~~~~~~~~
 

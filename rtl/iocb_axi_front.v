@@ -131,6 +131,8 @@ module iocb_axi_front #(
     s_b_rt,
     m_bsent_valid,
     m_bsent_index,
+    m_wlast_valid,
+    m_wlast_bidx,
     s_r_valid,
     s_r_ready,
     s_r_id,
@@ -280,6 +282,10 @@ module iocb_axi_front #(
   // B HANDSHAKE OF A TRACKED ATOMIC
   output wire m_bsent_valid;
   output wire [RT_INDEX_WIDTH-1:0] m_bsent_index;
+
+  // LAST W BEAT OF A BURST
+  output wire m_wlast_valid;
+  output wire [B_INDEX_WIDTH-1:0] m_wlast_bidx;
   input wire s_r_valid;
   output wire s_r_ready;
   input wire [ID_WIDTH-1:0] s_r_id;
@@ -407,6 +413,7 @@ module iocb_axi_front #(
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_burst_size;
   wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_unused;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_line_span;
+  wire aw_line_last;
   wire aw_partial_unused;
   wire aw_key_ido_unused;
   wire [IOCB_OPCODE_WIDTH-1:0] ar_key_opcode_unused;
@@ -430,6 +437,7 @@ module iocb_axi_front #(
   wire [IOCB_AXI_RESP_WIDTH-1:0] ar_burst_resp;
   wire [R_INDEX_WIDTH-1:0] ar_rbidx_unused;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] ar_span_unused;
+  wire ar_last_unused;
   wire ar_rrecord_unused;
   wire ar_atomic_unused;
   wire [LINE_COUNT_WIDTH-1:0] ar_rrecord_lines_unused;
@@ -498,6 +506,7 @@ module iocb_axi_front #(
       .m_line_beats(aw_line_beats),
       .m_line_rbidx(m_wline_rbidx),
       .m_line_span(aw_line_span),
+      .m_line_last(aw_line_last),
       .partial(aw_partial_unused),
       .atomic_waiting(atomic_waiting),
       .m_rrecord_valid(aw_rrecord_valid),
@@ -597,6 +606,7 @@ module iocb_axi_front #(
       .m_line_beats(ar_beats_unused),
       .m_line_rbidx(ar_rbidx_unused),
       .m_line_span(ar_span_unused),
+      .m_line_last(ar_last_unused),
       .partial(ar_partial),
       .atomic_waiting(ar_atomic_waiting_unused),
       .m_rrecord_valid(ar_rrecord_unused),
@@ -683,6 +693,8 @@ module iocb_axi_front #(
 
   // W ROUTE
   // Beats of a burst that completes locally are routed as one dropped entry.
+  // The entry of the last line of each burst reports its last beat, which
+  // every B waits for.
   wire wline_fire;
   wire aw_drop_fire;
   wire route_valid;
@@ -693,7 +705,8 @@ module iocb_axi_front #(
 
   iocb_axi_front_wdata #(
       .DATA_WIDTH(DATA_WIDTH),
-      .WRITE_TRACKERS(WRITE_TRACKERS)
+      .WRITE_TRACKERS(WRITE_TRACKERS),
+      .B_BURSTS(B_BURSTS)
   ) u_wdata (
       .clk(clk),
       .rst_n(rst_n),
@@ -712,13 +725,17 @@ module iocb_axi_front #(
       .s_route_beats(wline_fire ? aw_line_beats : aw_burst_len),
       .s_route_atomic(wline_fire && m_wline_opcode != IOCB_AXOP_NORMAL && !aw_line_drop),
       .s_route_span(aw_line_span),
+      .s_route_last(!wline_fire || aw_line_last),
+      .s_route_bidx(wline_fire ? m_wline_bidx : m_bburst_index),
       .m_obuf_write_valid(m_obuf_write_valid),
       .m_obuf_write_index(m_obuf_write_index),
       .m_obuf_write_data(m_obuf_write_data),
       .m_obuf_write_mask(m_obuf_write_mask),
       .m_line_done_valid(m_line_done_valid),
       .m_line_done_index(m_line_done_index),
-      .m_line_done_mask(m_line_done_mask)
+      .m_line_done_mask(m_line_done_mask),
+      .m_wlast_valid(m_wlast_valid),
+      .m_wlast_bidx(m_wlast_bidx)
   );
 
   // B AND R SKID BUFFERS

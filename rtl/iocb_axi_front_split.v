@@ -56,6 +56,7 @@ module iocb_axi_front_split #(
     m_line_beats,
     m_line_rbidx,
     m_line_span,
+    m_line_last,
     partial,
     atomic_waiting,
     m_rrecord_valid,
@@ -166,6 +167,7 @@ module iocb_axi_front_split #(
   output wire [BEAT_COUNT_WIDTH-1:0] m_line_beats;  // beats in the line minus one
   output wire [R_INDEX_WIDTH-1:0] m_line_rbidx;  // R record of an atomic
   output wire [IOCB_AXI_SIZE_WIDTH-1:0] m_line_span;  // operand bytes of an atomic, as a size
+  output wire m_line_last;  // last line of its burst
 
   // ATOMICS
   output wire partial;  // some lines of the active burst have left
@@ -762,6 +764,7 @@ module iocb_axi_front_split #(
   assign m_line_beats = beats_reg;
   assign m_line_rbidx = rindex_reg;
   assign m_line_span = span_reg;
+  assign m_line_last = burst_done;
   assign partial = partial_reg;
   assign atomic_waiting = line_valid_reg && atomic_reg && !device_wait_reg;
 

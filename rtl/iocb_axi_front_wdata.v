@@ -2,6 +2,7 @@
 module iocb_axi_front_wdata #(
     parameter DATA_WIDTH = 512,
     parameter WRITE_TRACKERS = 128,
+    parameter B_BURSTS = 128,
     parameter ROUTE_DEPTH = 8
 ) (
     clk,
@@ -21,25 +22,30 @@ module iocb_axi_front_wdata #(
     s_route_beats,
     s_route_atomic,
     s_route_span,
+    s_route_last,
+    s_route_bidx,
     m_obuf_write_valid,
     m_obuf_write_index,
     m_obuf_write_data,
     m_obuf_write_mask,
     m_line_done_valid,
     m_line_done_index,
-    m_line_done_mask
+    m_line_done_mask,
+    m_wlast_valid,
+    m_wlast_bidx
 );
 
   `include "iocb_defs.vh"
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+  localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
   localparam STRB_WIDTH = DATA_WIDTH / 8;
   localparam BUS_SIZE = $clog2(STRB_WIDTH);
   localparam BEATS_PER_LINE = IOCB_LINE_WIDTH / DATA_WIDTH;
   localparam LANE_WIDTH = (BEATS_PER_LINE > 1) ? $clog2(BEATS_PER_LINE) : 1;
   localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH;
   localparam ROUTE_WIDTH = 1 + WT_INDEX_WIDTH + IOCB_LINE_OFFSET + IOCB_AXI_SIZE_WIDTH +
-      IOCB_LINE_OFFSET + BEAT_COUNT_WIDTH + 1 + IOCB_AXI_SIZE_WIDTH;
+      IOCB_LINE_OFFSET + BEAT_COUNT_WIDTH + 1 + IOCB_AXI_SIZE_WIDTH + 1 + B_INDEX_WIDTH;
 
   localparam [IOCB_LINE_OFFSET-1:0] LINE_LAST_BYTE = {IOCB_LINE_OFFSET{1'b1}};
 
@@ -64,6 +70,8 @@ module iocb_axi_front_wdata #(
   input wire [BEAT_COUNT_WIDTH-1:0] s_route_beats;
   input wire s_route_atomic;  // operand bytes replace the strobes
   input wire [IOCB_AXI_SIZE_WIDTH-1:0] s_route_span;
+  input wire s_route_last;  // last line of its burst
+  input wire [B_INDEX_WIDTH-1:0] s_route_bidx;
 
   // OWNERSHIP BUFFER FILL
   output wire m_obuf_write_valid;
@@ -73,6 +81,10 @@ module iocb_axi_front_wdata #(
   output wire m_line_done_valid;
   output wire [WT_INDEX_WIDTH-1:0] m_line_done_index;
   output wire [IOCB_LINE_BYTES-1:0] m_line_done_mask;
+
+  // LAST BEAT OF A BURST
+  output wire m_wlast_valid;
+  output wire [B_INDEX_WIDTH-1:0] m_wlast_bidx;
 
   // W SKID BUFFER
   wire beat_valid;
@@ -105,6 +117,8 @@ module iocb_axi_front_wdata #(
   wire [BEAT_COUNT_WIDTH-1:0] route_beats;
   wire route_atomic;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] route_span;
+  wire route_last;
+  wire [B_INDEX_WIDTH-1:0] route_bidx;
   wire [$clog2(ROUTE_DEPTH + 1)-1:0] route_count_unused;
 
   iocb_fifo #(
@@ -123,7 +137,9 @@ module iocb_axi_front_wdata #(
         s_route_wrap,
         s_route_beats,
         s_route_atomic,
-        s_route_span
+        s_route_span,
+        s_route_last,
+        s_route_bidx
       }),
       .m_valid(route_valid),
       .m_ready(route_pop),
@@ -135,7 +151,9 @@ module iocb_axi_front_wdata #(
         route_wrap,
         route_beats,
         route_atomic,
-        route_span
+        route_span,
+        route_last,
+        route_bidx
       }),
       .count(route_count_unused)
   );
@@ -261,5 +279,26 @@ module iocb_axi_front_wdata #(
   assign m_line_done_valid = done_valid_reg;
   assign m_line_done_index = write_index_reg;
   assign m_line_done_mask = done_mask_reg;
+
+  // BURST END
+  reg wlast_valid_reg;
+  reg [B_INDEX_WIDTH-1:0] wlast_bidx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wlast_valid_reg <= 1'b0;
+    end else begin
+      wlast_valid_reg <= beat_fire && last_beat && route_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_fire) begin
+      wlast_bidx_reg <= route_bidx;
+    end
+  end
+
+  assign m_wlast_valid = wlast_valid_reg;
+  assign m_wlast_bidx = wlast_bidx_reg;
 
 endmodule

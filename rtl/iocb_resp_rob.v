@@ -31,6 +31,8 @@ module iocb_resp_rob #(
     wt_bdone_rt_index,
     bar_bdone_valid,
     bar_bdone_bidx,
+    wlast_valid,
+    wlast_bidx,
     rt_alloc_valid,
     rt_alloc_index,
     rt_alloc_rbidx,
@@ -94,6 +96,8 @@ module iocb_resp_rob #(
   input wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
   input wire bar_bdone_valid;
   input wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
+  input wire wlast_valid;
+  input wire [B_INDEX_WIDTH-1:0] wlast_bidx;
   input wire rt_alloc_valid;
   input wire [RT_INDEX_WIDTH-1:0] rt_alloc_index;
   input wire [R_INDEX_WIDTH-1:0] rt_alloc_rbidx;
@@ -143,6 +147,8 @@ module iocb_resp_rob #(
       .wt_bdone_rt_index(wt_bdone_rt_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx),
+      .wlast_valid(wlast_valid),
+      .wlast_bidx(wlast_bidx),
       .m_b_valid(m_b_valid),
       .m_b_ready(m_b_ready),
       .m_b_id(m_b_id),

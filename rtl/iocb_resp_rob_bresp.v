@@ -19,6 +19,8 @@ module iocb_resp_rob_bresp #(
     wt_bdone_rt_index,
     bar_bdone_valid,
     bar_bdone_bidx,
+    wlast_valid,
+    wlast_bidx,
     m_b_valid,
     m_b_ready,
     m_b_id,
@@ -49,6 +51,8 @@ module iocb_resp_rob_bresp #(
   input wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
   input wire bar_bdone_valid;
   input wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
+  input wire wlast_valid;  // last W beat of the burst taken
+  input wire [B_INDEX_WIDTH-1:0] wlast_bidx;
   output wire m_b_valid;
   input wire m_b_ready;
   output wire [ID_WIDTH-1:0] m_b_id;
@@ -74,6 +78,8 @@ module iocb_resp_rob_bresp #(
   // TABLE VECTORS
   wire [B_BURSTS-1:0] valid;
   wire [B_BURSTS-1:0] done;
+  wire [B_BURSTS-1:0] wlast;
+  wire [B_BURSTS-1:0] send_request;
   wire [B_BURSTS-1:0] head;
   wire [B_BURSTS-1:0] successor_valid;
   wire [B_BURSTS*B_INDEX_WIDTH-1:0] successor_flat;
@@ -136,17 +142,22 @@ module iocb_resp_rob_bresp #(
 
   assign output_free = ~b_valid_reg | m_b_ready;
 
+  // A burst without lines, a barrier or a locally completed atomic can be
+  // done long before its W beats arrive, so every B also waits for the last
+  // beat to leave the W route.
+  assign send_request = valid & head & done & wlast;
+
   iocb_rr_arbiter #(
       .N(B_BURSTS)
   ) u_send_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .request(valid & head & done),
+      .request(send_request),
       .advance(output_free),
       .grant(send_grant)
   );
 
-  assign send = output_free & (|(valid & head & done));
+  assign send = output_free & (|send_request);
   assign send_onehot = send_grant & {B_BURSTS{send}};
 
   iocb_onehot_encoder #(
@@ -193,16 +204,19 @@ module iocb_resp_rob_bresp #(
       reg [B_INDEX_WIDTH-1:0] successor_reg;
       reg atomic_reg;
       reg local_reg;
+      reg wlast_reg;
       reg [RT_INDEX_WIDTH-1:0] rt_reg;
       wire alloc_hit;
       wire write_hit;
       wire barrier_hit;
+      wire wlast_hit;
       wire [LINE_COUNT_WIDTH-1:0] lines_done;
       wire [IOCB_AXI_RESP_WIDTH-1:0] merged_resp;
 
       assign alloc_hit = alloc & (free_index == ENTRY_INDEX);
       assign write_hit = wt_bdone_valid & (wt_bdone_bidx == ENTRY_INDEX);
       assign barrier_hit = bar_bdone_valid & (bar_bdone_bidx == ENTRY_INDEX);
+      assign wlast_hit = wlast_valid & (wlast_bidx == ENTRY_INDEX);
       assign lines_done = {
         {(LINE_COUNT_WIDTH - 2) {1'b0}}, write_hit & barrier_hit, write_hit ^ barrier_hit
       };
@@ -246,6 +260,7 @@ module iocb_resp_rob_bresp #(
           successor_reg <= {B_INDEX_WIDTH{1'b0}};
           atomic_reg <= 1'b0;
           local_reg <= 1'b0;
+          wlast_reg <= 1'b0;
           rt_reg <= {RT_INDEX_WIDTH{1'b0}};
         end else if (alloc_hit) begin
           id_reg <= s_bburst_id;
@@ -253,8 +268,12 @@ module iocb_resp_rob_bresp #(
           resp_reg <= s_bburst_resp;
           atomic_reg <= s_bburst_atomic;
           local_reg <= s_bburst_lines == {LINE_COUNT_WIDTH{1'b0}};
+          wlast_reg <= 1'b0;
         end else begin
           lines_reg <= lines_reg - lines_done;
+          if (wlast_hit) begin
+            wlast_reg <= 1'b1;
+          end
           if (write_hit) begin
             resp_reg <= merged_resp;
             rt_reg <= wt_bdone_rt_index;
@@ -268,6 +287,7 @@ module iocb_resp_rob_bresp #(
       assign valid[entry] = valid_reg;
       assign head[entry] = head_reg;
       assign done[entry] = lines_reg == {LINE_COUNT_WIDTH{1'b0}};
+      assign wlast[entry] = wlast_reg;
       assign successor_valid[entry] = successor_valid_reg;
       assign successor_flat[entry*B_INDEX_WIDTH+:B_INDEX_WIDTH] = successor_reg;
       assign id_flat[entry*ID_WIDTH+:ID_WIDTH] = id_reg;

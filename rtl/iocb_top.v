@@ -478,6 +478,8 @@ module iocb_top #(
   wire [DEV_INDEX_WIDTH-1:0] rt_go_index;
   wire bar_bdone_valid;
   wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
+  wire wlast_valid;
+  wire [B_INDEX_WIDTH-1:0] wlast_bidx;
 
   // FABRIC PORT, WRITE TRACKER SIDE
   wire wreq_valid;
@@ -729,6 +731,8 @@ module iocb_top #(
       .s_b_rt(b_rt),
       .m_bsent_valid(atomic_bsent_valid),
       .m_bsent_index(atomic_bsent_index),
+      .m_wlast_valid(wlast_valid),
+      .m_wlast_bidx(wlast_bidx),
       .s_r_valid(r_valid),
       .s_r_ready(r_ready),
       .s_r_id(r_id),
@@ -1076,6 +1080,8 @@ module iocb_top #(
       .wt_bdone_rt_index(wt_bdone_rt_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx),
+      .wlast_valid(wlast_valid),
+      .wlast_bidx(wlast_bidx),
       .rt_alloc_valid(rt_alloc_valid),
       .rt_alloc_index(rt_alloc_index),
       .rt_alloc_rbidx(rt_alloc_rbidx),

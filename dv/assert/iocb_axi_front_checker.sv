@@ -8,7 +8,9 @@ module iocb_axi_front_checker #(
     input logic                              clk,
     input logic                              rst_n,
     input logic                              s_axi_awready,
+    input logic                              s_axi_wvalid,
     input logic                              s_axi_wready,
+    input logic                              s_axi_wlast,
     input logic                              s_axi_arready,
     input logic                              s_axi_bvalid,
     input logic                              s_axi_bready,
@@ -306,6 +308,27 @@ module iocb_axi_front_checker #(
     return 1'b0;
   endfunction
 
+  // B AFTER THE LAST W BEAT
+  // Every B answers a different burst whose last W beat was taken in an
+  // earlier cycle, so the B handshakes so far stay below the W bursts taken.
+  int w_bursts_taken;
+  int b_handshakes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_bursts_taken <= 0;
+      b_handshakes <= 0;
+    end else begin
+      w_bursts_taken <= w_bursts_taken + int'(s_axi_wvalid && s_axi_wready && s_axi_wlast);
+      b_handshakes <= b_handshakes + int'(s_axi_bvalid && s_axi_bready);
+    end
+  end
+
+  b_after_last_w_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> b_handshakes < w_bursts_taken)
+  else $error("%m: B valid with %0d B handshakes and %0d W bursts taken", b_handshakes,
+              w_bursts_taken);
+
   read_after_older_writes :
   assert property (@(posedge clk) disable iff (!rst_n) rline_fire |-> !older_write_of_id(
       m_rline_id, m_rline_stamp
@@ -338,7 +361,9 @@ bind iocb_axi_front iocb_axi_front_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .s_axi_awready(s_axi_awready),
+    .s_axi_wvalid(s_axi_wvalid),
     .s_axi_wready(s_axi_wready),
+    .s_axi_wlast(s_axi_wlast),
     .s_axi_arready(s_axi_arready),
     .s_axi_bvalid(s_axi_bvalid),
     .s_axi_bready(s_axi_bready),

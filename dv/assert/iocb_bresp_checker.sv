@@ -13,9 +13,12 @@ module iocb_bresp_checker #(
     wt_bdone_bidx,
     bar_bdone_valid,
     bar_bdone_bidx,
+    wlast_valid,
+    wlast_bidx,
     send_onehot,
     table_valid,
     table_done,
+    table_wlast,
     table_head,
     table_id_flat,
     free_available,
@@ -45,9 +48,12 @@ module iocb_bresp_checker #(
   input logic [B_INDEX_WIDTH-1:0] wt_bdone_bidx;
   input logic bar_bdone_valid;
   input logic [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
+  input logic wlast_valid;
+  input logic [B_INDEX_WIDTH-1:0] wlast_bidx;
   input logic [B_BURSTS-1:0] send_onehot;
   input logic [B_BURSTS-1:0] table_valid;
   input logic [B_BURSTS-1:0] table_done;
+  input logic [B_BURSTS-1:0] table_wlast;
   input logic [B_BURSTS-1:0] table_head;
   input logic [B_BURSTS*ID_WIDTH-1:0] table_id_flat;
   input logic [B_BURSTS-1:0] free_available;
@@ -114,6 +120,7 @@ module iocb_bresp_checker #(
       localparam [B_INDEX_WIDTH-1:0] INDEX = entry;
       logic live_reg;
       logic [LINE_COUNT_WIDTH-1:0] remaining;  // lines not yet done
+      logic w_taken;  // last W beat taken
       logic [B_BURSTS-1:0] older_row;
       logic accept_here;
       logic [1:0] done_here;
@@ -143,6 +150,14 @@ module iocb_bresp_checker #(
       always_ff @(posedge clk) begin
         if (accept_here) begin
           id_flat[entry*ID_WIDTH+:ID_WIDTH] <= s_bburst_id;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || accept_here) begin
+          w_taken <= 1'b0;
+        end else if (wlast_valid && wlast_bidx == INDEX && live_reg) begin
+          w_taken <= 1'b1;
         end
       end
 
@@ -180,6 +195,11 @@ module iocb_bresp_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) !(send_onehot[entry] && !live[entry]));
       b_after_every_line :
       assert property (@(posedge clk) disable iff (!rst_n) !(send_onehot[entry] && remaining != '0));
+      wlast_matches :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(live[entry] && table_wlast[entry] != w_taken));
+      b_after_last_w_beat :
+      assert property (@(posedge clk) disable iff (!rst_n) !(send_onehot[entry] && !w_taken));
 
       b_in_id_order :
       assert property (@(posedge clk) disable iff (!rst_n) !(send_onehot[entry] && older_waiting));
@@ -203,9 +223,12 @@ bind iocb_resp_rob_bresp iocb_bresp_checker #(
     .wt_bdone_bidx(wt_bdone_bidx),
     .bar_bdone_valid(bar_bdone_valid),
     .bar_bdone_bidx(bar_bdone_bidx),
+    .wlast_valid(wlast_valid),
+    .wlast_bidx(wlast_bidx),
     .send_onehot(send_onehot),
     .table_valid(valid),
     .table_done(done),
+    .table_wlast(wlast),
     .table_head(head),
     .table_id_flat(id_flat),
     .free_available(u_free_list.available_reg),

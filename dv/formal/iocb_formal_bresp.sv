@@ -15,6 +15,8 @@ module iocb_formal_bresp #(
     wt_bdone_rt_index,
     bar_bdone_valid,
     bar_bdone_bidx,
+    wlast_valid,
+    wlast_bidx,
     m_b_ready
 );
 
@@ -36,6 +38,8 @@ module iocb_formal_bresp #(
   input wire [RT_INDEX_WIDTH-1:0] wt_bdone_rt_index;
   input wire bar_bdone_valid;
   input wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
+  input wire wlast_valid;
+  input wire [B_INDEX_WIDTH-1:0] wlast_bidx;
   input wire m_b_ready;
 
   // RESET
@@ -80,6 +84,8 @@ module iocb_formal_bresp #(
       .wt_bdone_rt_index(wt_bdone_rt_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx),
+      .wlast_valid(wlast_valid),
+      .wlast_bidx(wlast_bidx),
       .m_b_valid(m_b_valid),
       .m_b_ready(m_b_ready),
       .m_b_id(m_b_id),
