@@ -1743,6 +1743,20 @@ or more cycles after its allocation, so this costs no R cycle. Clean,
 invalidate and timed-out lines read as zero. B and R leave the reorder unit on
 ``b`` and ``r`` into the front end's skid buffers.
 
+An R beat carries the line's merged response, its raw poison bit and a flag
+for the first beat of the line. ``CTRL.POISON_SLVERR`` is applied after the R
+skid buffer, at the AXI port:
+
+* The front end registers the setting, and a line takes the registered value
+  in the first cycle its first beat is valid on R. A write therefore reaches
+  lines whose first beat is first valid from the second cycle after the APB
+  transfer.
+* The choice is held for every later beat of the line and while a beat waits
+  for RREADY, so RRESP and RUSER never change within a line.
+* A poisoned line gives SLVERR with RUSER[0] low when the setting is on, and
+  OKAY with RUSER[0] high when it is off. A line with an error code keeps its
+  code and never sets RUSER[0].
+
 Device order and barriers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

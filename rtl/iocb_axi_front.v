@@ -140,6 +140,8 @@ module iocb_axi_front #(
     s_r_resp,
     s_r_last,
     s_r_poison,
+    s_r_first,
+    cfg_poison_slverr,
     err_valid,
     err_type,
     err_addr,
@@ -293,6 +295,8 @@ module iocb_axi_front #(
   input wire [IOCB_AXI_RESP_WIDTH-1:0] s_r_resp;
   input wire s_r_last;
   input wire s_r_poison;
+  input wire s_r_first;  // first beat of its line
+  input wire cfg_poison_slverr;
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   output wire [ADDR_WIDTH-1:0] err_addr;
@@ -307,7 +311,7 @@ module iocb_axi_front #(
   localparam [READ_OPEN_WIDTH-1:0] ATOMIC_OPEN_LIMIT = READ_OPEN_LIMIT - 1'b1;
   localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH;
   localparam B_SKID_WIDTH = ID_WIDTH + IOCB_AXI_RESP_WIDTH + 2 + RT_INDEX_WIDTH;
-  localparam R_SKID_WIDTH = ID_WIDTH + DATA_WIDTH + IOCB_AXI_RESP_WIDTH + 1 + IOCB_RUSER_WIDTH;
+  localparam R_SKID_WIDTH = ID_WIDTH + DATA_WIDTH + IOCB_AXI_RESP_WIDTH + 3;
 
   // AxLOCK, AxCACHE, AxPROT and AxQOS are accepted and ignored.
   wire [2*(1+IOCB_AXI_CACHE_WIDTH+IOCB_AXI_PROT_WIDTH+IOCB_AXI_QOS_WIDTH)-1:0] attributes_unused;
@@ -762,6 +766,10 @@ module iocb_axi_front #(
   assign m_bsent_index = b_rt;
   assign local_bsent = b_fire && b_atomic && b_local;
 
+  wire [IOCB_AXI_RESP_WIDTH-1:0] r_out_resp;
+  wire r_out_poison;
+  wire r_out_first;
+
   iocb_skid_buffer #(
       .WIDTH(R_SKID_WIDTH)
   ) u_r_skid (
@@ -769,12 +777,42 @@ module iocb_axi_front #(
       .rst_n(rst_n),
       .s_valid(s_r_valid),
       .s_ready(s_r_ready),
-      .s_data({s_r_id, s_r_data, s_r_resp, s_r_last, s_r_poison}),
+      .s_data({s_r_id, s_r_data, s_r_resp, s_r_last, s_r_poison, s_r_first}),
       .m_valid(r_out_valid),
       .m_ready(s_axi_rready && rst_n),
-      .m_data({
-        s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_ruser[IOCB_RUSER_POISON_BIT]
-      })
+      .m_data({s_axi_rid, s_axi_rdata, r_out_resp, s_axi_rlast, r_out_poison, r_out_first})
   );
+
+  // POISON REPORTING
+  // CTRL.POISON_SLVERR is taken for a line in the first cycle its first beat
+  // is valid on R and held for the rest of the line. The setting is
+  // registered here, so a write reaches lines whose first beat is valid from
+  // the second cycle after the APB transfer.
+  reg poison_slverr_reg;
+  reg line_slverr_reg;
+  reg r_waiting_reg;  // the beat on R was valid in the last cycle
+  wire line_slverr;
+
+  assign line_slverr = (r_out_first && !r_waiting_reg) ? poison_slverr_reg : line_slverr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_slverr_reg <= 1'b0;
+      line_slverr_reg <= 1'b0;
+      r_waiting_reg <= 1'b0;
+    end else begin
+      poison_slverr_reg <= cfg_poison_slverr;
+      r_waiting_reg <= s_axi_rvalid && !s_axi_rready;
+      if (s_axi_rvalid) begin
+        line_slverr_reg <= line_slverr;
+      end
+    end
+  end
+
+  // A line with an error code keeps it and never reports poison on RUSER.
+  assign s_axi_rresp = !(r_out_poison && line_slverr) ? r_out_resp :
+      (r_out_resp == IOCB_RESP_DECERR) ? IOCB_RESP_DECERR : IOCB_RESP_SLVERR;
+  assign s_axi_ruser[IOCB_RUSER_POISON_BIT] = r_out_poison && !line_slverr &&
+      r_out_resp == IOCB_RESP_OKAY;
 
 endmodule

@@ -45,7 +45,6 @@ module iocb_resp_rob #(
     rdata_read_index,
     rdata_read_beat,
     rdata_read_data,
-    cfg_poison_slverr,
     m_b_valid,
     m_b_ready,
     m_b_id,
@@ -59,7 +58,8 @@ module iocb_resp_rob #(
     m_r_data,
     m_r_resp,
     m_r_last,
-    m_r_poison
+    m_r_poison,
+    m_r_first
 );
 
   `include "iocb_defs.vh"
@@ -110,7 +110,6 @@ module iocb_resp_rob #(
   output wire [RT_INDEX_WIDTH-1:0] rdata_read_index;
   output wire [BEAT_INDEX_WIDTH-1:0] rdata_read_beat;
   input wire [DATA_WIDTH-1:0] rdata_read_data;
-  input wire cfg_poison_slverr;
   output wire m_b_valid;
   input wire m_b_ready;
   output wire [ID_WIDTH-1:0] m_b_id;
@@ -125,6 +124,7 @@ module iocb_resp_rob #(
   output wire [IOCB_AXI_RESP_WIDTH-1:0] m_r_resp;
   output wire m_r_last;
   output wire m_r_poison;
+  output wire m_r_first;
 
   // B BURSTS
   iocb_resp_rob_bresp #(
@@ -282,14 +282,14 @@ module iocb_resp_rob #(
       .rdata_read_index(rdata_read_index),
       .rdata_read_beat(rdata_read_beat),
       .rdata_read_data(rdata_read_data),
-      .cfg_poison_slverr(cfg_poison_slverr),
       .m_r_valid(m_r_valid),
       .m_r_ready(m_r_ready),
       .m_r_id(m_r_id),
       .m_r_data(m_r_data),
       .m_r_resp(m_r_resp),
       .m_r_last(m_r_last),
-      .m_r_poison(m_r_poison)
+      .m_r_poison(m_r_poison),
+      .m_r_first(m_r_first)
   );
 
 endmodule

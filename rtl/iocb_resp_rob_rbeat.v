@@ -38,14 +38,14 @@ module iocb_resp_rob_rbeat #(
     rdata_read_index,
     rdata_read_beat,
     rdata_read_data,
-    cfg_poison_slverr,
     m_r_valid,
     m_r_ready,
     m_r_id,
     m_r_data,
     m_r_resp,
     m_r_last,
-    m_r_poison
+    m_r_poison,
+    m_r_first
 );
 
   `include "iocb_defs.vh"
@@ -58,7 +58,7 @@ module iocb_resp_rob_rbeat #(
   localparam OUT_DEPTH = 3;  // two beats in flight plus one waiting for ready
   localparam OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
   localparam [OUT_COUNT_WIDTH-1:0] OUT_LIMIT = OUT_DEPTH;
-  localparam OUT_WIDTH = R_INDEX_WIDTH + ID_WIDTH + IOCB_AXI_RESP_WIDTH + 2 + DATA_WIDTH;
+  localparam OUT_WIDTH = R_INDEX_WIDTH + ID_WIDTH + IOCB_AXI_RESP_WIDTH + 3 + DATA_WIDTH;
 
   input wire clk;
   input wire rst_n;
@@ -93,14 +93,14 @@ module iocb_resp_rob_rbeat #(
   output wire [RT_INDEX_WIDTH-1:0] rdata_read_index;
   output wire [BEAT_INDEX_WIDTH-1:0] rdata_read_beat;
   input wire [DATA_WIDTH-1:0] rdata_read_data;
-  input wire cfg_poison_slverr;
   output wire m_r_valid;
   input wire m_r_ready;
   output wire [ID_WIDTH-1:0] m_r_id;
   output wire [DATA_WIDTH-1:0] m_r_data;
   output wire [IOCB_AXI_RESP_WIDTH-1:0] m_r_resp;
   output wire m_r_last;
-  output wire m_r_poison;
+  output wire m_r_poison;  // line poisoned, whatever CTRL.POISON_SLVERR says
+  output wire m_r_first;  // first beat of its line
 
   function [IOCB_AXI_RESP_WIDTH-1:0] worst_resp;
     input [IOCB_AXI_RESP_WIDTH-1:0] first;
@@ -128,6 +128,7 @@ module iocb_resp_rob_rbeat #(
   reg [IOCB_AXI_RESP_WIDTH-1:0] resp_reg;
   reg local_reg;
   reg line_valid_reg;  // the current line has its tracker
+  reg first_reg;  // the next beat starts a line
   reg [RT_INDEX_WIDTH-1:0] tracker_reg;
 
   // OUTPUT STAGE
@@ -136,6 +137,7 @@ module iocb_resp_rob_rbeat #(
   reg [ID_WIDTH-1:0] out_id_reg;
   reg [IOCB_AXI_RESP_WIDTH-1:0] out_resp_reg;
   reg out_poison_reg;
+  reg out_first_reg;
   reg out_last_reg;
   reg out_zero_reg;
   wire [OUT_COUNT_WIDTH-1:0] out_count;
@@ -167,9 +169,8 @@ module iocb_resp_rob_rbeat #(
   wire [IOCB_AXI_RESP_WIDTH-1:0] line_resp;
   wire line_poison;
   wire [IOCB_AXI_RESP_WIDTH-1:0] merged_resp;
-  wire [IOCB_AXI_RESP_WIDTH-1:0] poisoned_resp;
-  reg [IOCB_AXI_RESP_WIDTH-1:0] beat_resp;
-  reg beat_poison;
+  wire [IOCB_AXI_RESP_WIDTH-1:0] beat_resp;
+  wire beat_poison;
 
   assign out_room = out_ready &
       ((out_count + {{(OUT_COUNT_WIDTH - 1) {1'b0}}, out_valid_reg}) < OUT_LIMIT);
@@ -187,20 +188,11 @@ module iocb_resp_rob_rbeat #(
   assign line_resp = rt_resp_flat[tracker_reg*IOCB_AXI_RESP_WIDTH+:IOCB_AXI_RESP_WIDTH];
   assign line_poison = rt_poison[tracker_reg];
   assign merged_resp = worst_resp(resp_reg, line_resp);
-  assign poisoned_resp = worst_resp(merged_resp, IOCB_RESP_SLVERR);
 
-  always @* begin
-    beat_resp   = resp_reg;
-    beat_poison = 1'b0;
-    if (~local_reg) begin
-      if (line_poison & cfg_poison_slverr) begin
-        beat_resp = poisoned_resp;
-      end else begin
-        beat_resp   = merged_resp;
-        beat_poison = line_poison & (line_resp == IOCB_RESP_OKAY);
-      end
-    end
-  end
+  // Poison is carried raw to the AXI port, where CTRL.POISON_SLVERR is
+  // applied once per line in the first cycle the line is valid on R.
+  assign beat_resp = local_reg ? resp_reg : merged_resp;
+  assign beat_poison = ~local_reg & line_poison;
 
   // ACTIVE BURST REGISTERS
   always @(posedge clk) begin
@@ -231,6 +223,7 @@ module iocb_resp_rob_rbeat #(
       wrap_mask_reg <= {IOCB_PAGE_OFFSET{1'b0}};
       resp_reg <= IOCB_RESP_OKAY;
       local_reg <= 1'b0;
+      first_reg <= 1'b0;
       tracker_reg <= {RT_INDEX_WIDTH{1'b0}};
     end else if (load) begin
       burst_reg <= s_start_burst;
@@ -242,11 +235,13 @@ module iocb_resp_rob_rbeat #(
       wrap_mask_reg <= s_start_wrap_mask;
       resp_reg <= s_start_resp;
       local_reg <= s_start_local;
+      first_reg <= 1'b1;
       tracker_reg <= s_start_tracker;
     end else begin
       if (beat) begin
         addr_reg <= next_addr;
         left_reg <= left_reg - 1'b1;
+        first_reg <= crossing;
       end
       if (crossing & line_next_valid) begin
         tracker_reg <= line_next_tracker;
@@ -280,6 +275,7 @@ module iocb_resp_rob_rbeat #(
       out_id_reg <= {ID_WIDTH{1'b0}};
       out_resp_reg <= IOCB_RESP_OKAY;
       out_poison_reg <= 1'b0;
+      out_first_reg <= 1'b0;
       out_last_reg <= 1'b0;
       out_zero_reg <= 1'b0;
     end else begin
@@ -288,6 +284,7 @@ module iocb_resp_rob_rbeat #(
       out_id_reg <= id_reg;
       out_resp_reg <= beat_resp;
       out_poison_reg <= beat_poison;
+      out_first_reg <= first_reg;
       out_last_reg <= last_beat;
       out_zero_reg <= local_reg;
     end
@@ -306,12 +303,13 @@ module iocb_resp_rob_rbeat #(
         out_id_reg,
         out_resp_reg,
         out_poison_reg,
+        out_first_reg,
         out_last_reg,
         rdata_read_data & {DATA_WIDTH{~out_zero_reg}}
       }),
       .m_valid(m_r_valid),
       .m_ready(m_r_ready),
-      .m_data({retire_burst, m_r_id, m_r_resp, m_r_poison, m_r_last, m_r_data}),
+      .m_data({retire_burst, m_r_id, m_r_resp, m_r_poison, m_r_first, m_r_last, m_r_data}),
       .count(out_count)
   );
 

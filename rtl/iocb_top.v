@@ -373,6 +373,7 @@ module iocb_top #(
   wire [IOCB_AXI_RESP_WIDTH-1:0] r_resp;
   wire r_last;
   wire r_poison;
+  wire r_first;
 
   // WRITE TRACKER ALLOCATION
   wire wt_free_valid;
@@ -740,6 +741,8 @@ module iocb_top #(
       .s_r_resp(r_resp),
       .s_r_last(r_last),
       .s_r_poison(r_poison),
+      .s_r_first(r_first),
+      .cfg_poison_slverr(cfg_poison_slverr),
       .err_valid(fe_err_valid),
       .err_type(fe_err_type),
       .err_addr(fe_err_addr),
@@ -1094,7 +1097,6 @@ module iocb_top #(
       .rdata_read_index(rdata_read_index),
       .rdata_read_beat(rdata_read_beat),
       .rdata_read_data(rdata_read_data),
-      .cfg_poison_slverr(cfg_poison_slverr),
       .m_b_valid(b_valid),
       .m_b_ready(b_ready),
       .m_b_id(b_id),
@@ -1108,7 +1110,8 @@ module iocb_top #(
       .m_r_data(r_data),
       .m_r_resp(r_resp),
       .m_r_last(r_last),
-      .m_r_poison(r_poison)
+      .m_r_poison(r_poison),
+      .m_r_first(r_first)
   );
 
   iocb_snoop_engine #(

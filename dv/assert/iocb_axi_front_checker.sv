@@ -21,6 +21,12 @@ module iocb_axi_front_checker #(
     input logic [              ID_WIDTH-1:0] s_axi_rid,
     input logic [            DATA_WIDTH-1:0] s_axi_rdata,
     input logic                              s_axi_rlast,
+    input logic [                       1:0] s_axi_rresp,
+    input logic                              s_axi_ruser,
+    input logic                              r_out_first,
+    input logic                              r_out_poison,
+    input logic [                       1:0] r_out_resp,
+    input logic                              cfg_poison_slverr,
     input logic                              m_wline_valid,
     input logic                              m_wline_ready,
     input logic [              ID_WIDTH-1:0] m_wline_id,
@@ -68,6 +74,7 @@ module iocb_axi_front_checker #(
   localparam logic [3:0] AXOP_BARRIER = 4'h3;
   localparam logic [1:0] RTYPE_DEVICE = 2'd2;
   localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam logic [3:0] ERR_UNMAPPED = 4'd0;
   localparam logic [3:0] ERR_UNSUPPORTED = 4'd1;
   localparam logic [6:0] MAX_LINES = 7'd64;
@@ -329,6 +336,46 @@ module iocb_axi_front_checker #(
   else $error("%m: B valid with %0d B handshakes and %0d W bursts taken", b_handshakes,
               w_bursts_taken);
 
+  // POISON SETTING PER LINE
+  // A line reports poison one way on every beat. The way is the setting one
+  // cycle before its first beat is first valid on R.
+  logic r_held;  // the beat on R was valid in the last cycle
+  logic [2:0] line_report;  // RRESP and RUSER of the last valid beat
+  logic poison_slverr_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_held <= 1'b0;
+      line_report <= '0;
+      poison_slverr_last <= 1'b0;
+    end else begin
+      r_held <= s_axi_rvalid && !s_axi_rready;
+      poison_slverr_last <= cfg_poison_slverr;
+      if (s_axi_rvalid) begin
+        line_report <= {s_axi_rresp, s_axi_ruser};
+      end
+    end
+  end
+
+  poison_report_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && !r_out_first |-> {s_axi_rresp, s_axi_ruser} == line_report)
+  else $error("%m: RRESP %0d RUSER %0d within a line that began with RRESP %0d RUSER %0d",
+              s_axi_rresp, s_axi_ruser, line_report[2:1], line_report[0]);
+
+  poison_setting_at_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && r_out_first && !r_held && r_out_poison && r_out_resp == RESP_OKAY |->
+      s_axi_rresp == (poison_slverr_last ? RESP_SLVERR : RESP_OKAY) &&
+      s_axi_ruser == !poison_slverr_last)
+  else $error("%m: poisoned line begins with RRESP %0d RUSER %0d, POISON_SLVERR was %0d",
+              s_axi_rresp, s_axi_ruser, poison_slverr_last);
+
+  error_line_without_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && r_out_resp != RESP_OKAY |-> !s_axi_ruser)
+  else $error("%m: RUSER poison on a beat with RRESP %0d", s_axi_rresp);
+
   read_after_older_writes :
   assert property (@(posedge clk) disable iff (!rst_n) rline_fire |-> !older_write_of_id(
       m_rline_id, m_rline_stamp
@@ -374,6 +421,12 @@ bind iocb_axi_front iocb_axi_front_checker #(
     .s_axi_rid(s_axi_rid),
     .s_axi_rdata(s_axi_rdata),
     .s_axi_rlast(s_axi_rlast),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_ruser(s_axi_ruser[0]),
+    .r_out_first(r_out_first),
+    .r_out_poison(r_out_poison),
+    .r_out_resp(r_out_resp),
+    .cfg_poison_slverr(cfg_poison_slverr),
     .m_wline_valid(m_wline_valid),
     .m_wline_ready(m_wline_ready),
     .m_wline_id(m_wline_id),

@@ -24,7 +24,6 @@ module iocb_formal_rbeat #(
     rt_ready,
     rt_resp_flat,
     rt_poison,
-    cfg_poison_slverr,
     m_r_ready
 );
 
@@ -35,7 +34,7 @@ module iocb_formal_rbeat #(
   localparam BEATS_PER_LINE = IOCB_LINE_WIDTH / DATA_WIDTH;
   localparam BEAT_INDEX_WIDTH = (BEATS_PER_LINE > 1) ? $clog2(BEATS_PER_LINE) : 1;
   // Fields of an output FIFO word above the beat data, for the helper checks
-  localparam FIFO_ID_BIT = DATA_WIDTH + 2 + IOCB_AXI_RESP_WIDTH;
+  localparam FIFO_ID_BIT = DATA_WIDTH + 3 + IOCB_AXI_RESP_WIDTH;
   localparam FIFO_BURST_BIT = FIFO_ID_BIT + ID_WIDTH;
 
   input wire clk;
@@ -58,7 +57,6 @@ module iocb_formal_rbeat #(
   input wire [READ_TRACKERS-1:0] rt_ready;
   input wire [READ_TRACKERS*IOCB_AXI_RESP_WIDTH-1:0] rt_resp_flat;
   input wire [READ_TRACKERS-1:0] rt_poison;
-  input wire cfg_poison_slverr;
   input wire m_r_ready;
 
   // RESET
@@ -96,6 +94,7 @@ module iocb_formal_rbeat #(
   wire [IOCB_AXI_RESP_WIDTH-1:0] m_r_resp;
   wire m_r_last;
   wire m_r_poison;
+  wire m_r_first;
 
   // UNIT
   iocb_resp_rob_rbeat #(
@@ -137,14 +136,14 @@ module iocb_formal_rbeat #(
       .rdata_read_index(rdata_read_index),
       .rdata_read_beat(rdata_read_beat),
       .rdata_read_data(rdata_read_data),
-      .cfg_poison_slverr(cfg_poison_slverr),
       .m_r_valid(m_r_valid),
       .m_r_ready(m_r_ready),
       .m_r_id(m_r_id),
       .m_r_data(m_r_data),
       .m_r_resp(m_r_resp),
       .m_r_last(m_r_last),
-      .m_r_poison(m_r_poison)
+      .m_r_poison(m_r_poison),
+      .m_r_first(m_r_first)
   );
 
 endmodule
