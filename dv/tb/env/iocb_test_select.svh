@@ -128,6 +128,9 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "atomic_aw_poison": begin iocb_test_atomic_aw_poison test = new(env); return test; end
     "invalidate_attributes": begin iocb_test_invalidate_attributes test = new(env); return test; end
     "read_error_order": begin iocb_test_read_error_order test = new(env); return test; end
+    "local_b_after_w": begin iocb_test_local_b_after_w test = new(env); return test; end
+    "poison_line_setting": begin iocb_test_poison_line_setting test = new(env); return test; end
+    "irq_reset": begin iocb_test_irq_reset test = new(env); return test; end
     default: return null;
   endcase
 endfunction
