@@ -496,6 +496,27 @@ Tests
        the scoreboard checks the ordering point at the first beat of every
        line that reached the fabric, error lines included. Two passes, the
        second with AXI backpressure.
+   * - B after the last W beat
+     - top_local_b_after_w_small, _mid
+     - an unmapped INCR burst of 16 beats, a FIXED burst of 8 beats, a
+       barrier with AWLEN 7, an atomic to an unmapped page and an atomic
+       with AWLEN 3, one at a time and behind a two-line write of their ID,
+       with W offered in 5%, 14% or 40% of cycles. No BVALID may be seen
+       unless more W bursts than B handshakes have ended in earlier cycles.
+   * - POISON_SLVERR per line
+     - top_poison_line_setting_small, _mid
+     - a poisoned line read as 8 beats of 8 bytes with R always ready, and
+       a CTRL write that flips POISON_SLVERR swept from 3 cycles after to 5
+       cycles before the line's first R beat is valid. The line must take the
+       new setting when the access phase is 2 or more cycles before that
+       beat and the old one otherwise, on every beat. Then the line waits
+       behind a clean burst of its ID held on R, the setting changes, and R
+       is released 50 cycles later. The line must take the new setting.
+   * - irq in a short reset
+     - top_irq_reset_small, _mid
+     - with INT_MASK 0x3FF an unmapped write raises ``irq``, and ``rst_n``
+       is then held low for 1, 2 or 3 cycles. ``irq`` must be low in every
+       cycle with ``rst_n`` low.
 
 Far atomics
 -----------
