@@ -790,7 +790,7 @@ module iocb_axi_front #(
   // the second cycle after the APB transfer.
   reg poison_slverr_reg;
   reg line_slverr_reg;
-  reg r_waiting_reg;  // the beat on R was valid in the last cycle
+  reg r_waiting_reg;  // the beat on R waited for RREADY in the last cycle
   wire line_slverr;
 
   assign line_slverr = (r_out_first && !r_waiting_reg) ? poison_slverr_reg : line_slverr_reg;
