@@ -526,7 +526,9 @@ write keeps the set of barriers that were incomplete at its allocation.
 set leaves ``wt_busy``, at most one per cycle, lowest entry first.
 
 The error unit has two stages. Status, log and counts change two cycles after
-a report reaches it, and ``irq`` follows INT_STATUS by one cycle. Every report
+a report reaches it, and ``irq`` follows INT_STATUS by one cycle. The ``irq``
+register clears at the first edge of reset, so its output is gated with
+``rst_n`` like the other outputs and is low in every reset cycle. Every report
 carries the address or line, ID and tag that the log takes, so the error unit
 reads no tracker state. The front end reports at most one error per cycle, AW
 first, so an AR error waits one cycle. The fabric port reports a protocol
@@ -1624,6 +1626,15 @@ cycle of the line's last row write the front end pulses ``line_done`` with the
 line's final 64-bit byte mask. Beats are counted from AWLEN and WLAST is
 ignored. A line whose strobes are all zero still completes with an empty mask.
 
+The W route takes bursts in AW order. The entry of a burst's last line, or
+the single dropped entry of a burst without lines, carries the burst's B
+index. One cycle after that entry takes its last beat the front end pulses
+``wlast`` with the index, and the B table sends no B before it. A burst
+without lines, a barrier or a locally completed atomic can otherwise be done
+long before its W beats arrive. A tracked line commits only after its
+``line_done``, so ``wlast`` always comes first for tracked bursts and costs
+them no B cycle.
+
 Allocation
 ~~~~~~~~~~
 
@@ -1731,6 +1742,20 @@ stage learn of a line one cycle after the read tracker. A line is ready three
 or more cycles after its allocation, so this costs no R cycle. Clean,
 invalidate and timed-out lines read as zero. B and R leave the reorder unit on
 ``b`` and ``r`` into the front end's skid buffers.
+
+An R beat carries the line's merged response, its raw poison bit and a flag
+for the first beat of the line. ``CTRL.POISON_SLVERR`` is applied after the R
+skid buffer, at the AXI port:
+
+* The front end registers the setting, and a line takes the registered value
+  in the first cycle its first beat is valid on R. A write therefore reaches
+  lines whose first beat is first valid from the second cycle after the APB
+  transfer.
+* The choice is held for every later beat of the line and while a beat waits
+  for RREADY, so RRESP and RUSER never change within a line.
+* A poisoned line gives SLVERR with RUSER[0] low when the setting is on, and
+  OKAY with RUSER[0] high when it is off. A line with an error code keeps its
+  code and never sets RUSER[0].
 
 Device order and barriers
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -131,6 +131,8 @@ module iocb_axi_front #(
     s_b_rt,
     m_bsent_valid,
     m_bsent_index,
+    m_wlast_valid,
+    m_wlast_bidx,
     s_r_valid,
     s_r_ready,
     s_r_id,
@@ -138,6 +140,8 @@ module iocb_axi_front #(
     s_r_resp,
     s_r_last,
     s_r_poison,
+    s_r_first,
+    cfg_poison_slverr,
     err_valid,
     err_type,
     err_addr,
@@ -280,6 +284,10 @@ module iocb_axi_front #(
   // B HANDSHAKE OF A TRACKED ATOMIC
   output wire m_bsent_valid;
   output wire [RT_INDEX_WIDTH-1:0] m_bsent_index;
+
+  // LAST W BEAT OF A BURST
+  output wire m_wlast_valid;
+  output wire [B_INDEX_WIDTH-1:0] m_wlast_bidx;
   input wire s_r_valid;
   output wire s_r_ready;
   input wire [ID_WIDTH-1:0] s_r_id;
@@ -287,6 +295,8 @@ module iocb_axi_front #(
   input wire [IOCB_AXI_RESP_WIDTH-1:0] s_r_resp;
   input wire s_r_last;
   input wire s_r_poison;
+  input wire s_r_first;  // first beat of its line
+  input wire cfg_poison_slverr;
   output wire err_valid;
   output wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   output wire [ADDR_WIDTH-1:0] err_addr;
@@ -301,7 +311,7 @@ module iocb_axi_front #(
   localparam [READ_OPEN_WIDTH-1:0] ATOMIC_OPEN_LIMIT = READ_OPEN_LIMIT - 1'b1;
   localparam BEAT_COUNT_WIDTH = IOCB_AXI_LEN_WIDTH;
   localparam B_SKID_WIDTH = ID_WIDTH + IOCB_AXI_RESP_WIDTH + 2 + RT_INDEX_WIDTH;
-  localparam R_SKID_WIDTH = ID_WIDTH + DATA_WIDTH + IOCB_AXI_RESP_WIDTH + 1 + IOCB_RUSER_WIDTH;
+  localparam R_SKID_WIDTH = ID_WIDTH + DATA_WIDTH + IOCB_AXI_RESP_WIDTH + 3;
 
   // AxLOCK, AxCACHE, AxPROT and AxQOS are accepted and ignored.
   wire [2*(1+IOCB_AXI_CACHE_WIDTH+IOCB_AXI_PROT_WIDTH+IOCB_AXI_QOS_WIDTH)-1:0] attributes_unused;
@@ -407,6 +417,7 @@ module iocb_axi_front #(
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_burst_size;
   wire [IOCB_AXI_BURST_WIDTH-1:0] aw_burst_unused;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] aw_line_span;
+  wire aw_line_last;
   wire aw_partial_unused;
   wire aw_key_ido_unused;
   wire [IOCB_OPCODE_WIDTH-1:0] ar_key_opcode_unused;
@@ -430,6 +441,7 @@ module iocb_axi_front #(
   wire [IOCB_AXI_RESP_WIDTH-1:0] ar_burst_resp;
   wire [R_INDEX_WIDTH-1:0] ar_rbidx_unused;
   wire [IOCB_AXI_SIZE_WIDTH-1:0] ar_span_unused;
+  wire ar_last_unused;
   wire ar_rrecord_unused;
   wire ar_atomic_unused;
   wire [LINE_COUNT_WIDTH-1:0] ar_rrecord_lines_unused;
@@ -498,6 +510,7 @@ module iocb_axi_front #(
       .m_line_beats(aw_line_beats),
       .m_line_rbidx(m_wline_rbidx),
       .m_line_span(aw_line_span),
+      .m_line_last(aw_line_last),
       .partial(aw_partial_unused),
       .atomic_waiting(atomic_waiting),
       .m_rrecord_valid(aw_rrecord_valid),
@@ -597,6 +610,7 @@ module iocb_axi_front #(
       .m_line_beats(ar_beats_unused),
       .m_line_rbidx(ar_rbidx_unused),
       .m_line_span(ar_span_unused),
+      .m_line_last(ar_last_unused),
       .partial(ar_partial),
       .atomic_waiting(ar_atomic_waiting_unused),
       .m_rrecord_valid(ar_rrecord_unused),
@@ -683,6 +697,8 @@ module iocb_axi_front #(
 
   // W ROUTE
   // Beats of a burst that completes locally are routed as one dropped entry.
+  // The entry of the last line of each burst reports its last beat, which
+  // every B waits for.
   wire wline_fire;
   wire aw_drop_fire;
   wire route_valid;
@@ -693,7 +709,8 @@ module iocb_axi_front #(
 
   iocb_axi_front_wdata #(
       .DATA_WIDTH(DATA_WIDTH),
-      .WRITE_TRACKERS(WRITE_TRACKERS)
+      .WRITE_TRACKERS(WRITE_TRACKERS),
+      .B_BURSTS(B_BURSTS)
   ) u_wdata (
       .clk(clk),
       .rst_n(rst_n),
@@ -712,13 +729,17 @@ module iocb_axi_front #(
       .s_route_beats(wline_fire ? aw_line_beats : aw_burst_len),
       .s_route_atomic(wline_fire && m_wline_opcode != IOCB_AXOP_NORMAL && !aw_line_drop),
       .s_route_span(aw_line_span),
+      .s_route_last(!wline_fire || aw_line_last),
+      .s_route_bidx(wline_fire ? m_wline_bidx : m_bburst_index),
       .m_obuf_write_valid(m_obuf_write_valid),
       .m_obuf_write_index(m_obuf_write_index),
       .m_obuf_write_data(m_obuf_write_data),
       .m_obuf_write_mask(m_obuf_write_mask),
       .m_line_done_valid(m_line_done_valid),
       .m_line_done_index(m_line_done_index),
-      .m_line_done_mask(m_line_done_mask)
+      .m_line_done_mask(m_line_done_mask),
+      .m_wlast_valid(m_wlast_valid),
+      .m_wlast_bidx(m_wlast_bidx)
   );
 
   // B AND R SKID BUFFERS
@@ -745,6 +766,10 @@ module iocb_axi_front #(
   assign m_bsent_index = b_rt;
   assign local_bsent = b_fire && b_atomic && b_local;
 
+  wire [IOCB_AXI_RESP_WIDTH-1:0] r_out_resp;
+  wire r_out_poison;
+  wire r_out_first;
+
   iocb_skid_buffer #(
       .WIDTH(R_SKID_WIDTH)
   ) u_r_skid (
@@ -752,12 +777,42 @@ module iocb_axi_front #(
       .rst_n(rst_n),
       .s_valid(s_r_valid),
       .s_ready(s_r_ready),
-      .s_data({s_r_id, s_r_data, s_r_resp, s_r_last, s_r_poison}),
+      .s_data({s_r_id, s_r_data, s_r_resp, s_r_last, s_r_poison, s_r_first}),
       .m_valid(r_out_valid),
       .m_ready(s_axi_rready && rst_n),
-      .m_data({
-        s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_ruser[IOCB_RUSER_POISON_BIT]
-      })
+      .m_data({s_axi_rid, s_axi_rdata, r_out_resp, s_axi_rlast, r_out_poison, r_out_first})
   );
+
+  // POISON REPORTING
+  // CTRL.POISON_SLVERR is taken for a line in the first cycle its first beat
+  // is valid on R and held for the rest of the line. The setting is
+  // registered here, so a write reaches lines whose first beat is valid from
+  // the second cycle after the APB transfer.
+  reg poison_slverr_reg;
+  reg line_slverr_reg;
+  reg r_waiting_reg;  // the beat on R waited for RREADY in the last cycle
+  wire line_slverr;
+
+  assign line_slverr = (r_out_first && !r_waiting_reg) ? poison_slverr_reg : line_slverr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      poison_slverr_reg <= 1'b0;
+      line_slverr_reg <= 1'b0;
+      r_waiting_reg <= 1'b0;
+    end else begin
+      poison_slverr_reg <= cfg_poison_slverr;
+      r_waiting_reg <= s_axi_rvalid && !s_axi_rready;
+      if (s_axi_rvalid) begin
+        line_slverr_reg <= line_slverr;
+      end
+    end
+  end
+
+  // A line with an error code keeps it and never reports poison on RUSER.
+  assign s_axi_rresp = !(r_out_poison && line_slverr) ? r_out_resp :
+      (r_out_resp == IOCB_RESP_DECERR) ? IOCB_RESP_DECERR : IOCB_RESP_SLVERR;
+  assign s_axi_ruser[IOCB_RUSER_POISON_BIT] = r_out_poison && !line_slverr &&
+      r_out_resp == IOCB_RESP_OKAY;
 
 endmodule

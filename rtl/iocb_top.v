@@ -373,6 +373,7 @@ module iocb_top #(
   wire [IOCB_AXI_RESP_WIDTH-1:0] r_resp;
   wire r_last;
   wire r_poison;
+  wire r_first;
 
   // WRITE TRACKER ALLOCATION
   wire wt_free_valid;
@@ -478,6 +479,8 @@ module iocb_top #(
   wire [DEV_INDEX_WIDTH-1:0] rt_go_index;
   wire bar_bdone_valid;
   wire [B_INDEX_WIDTH-1:0] bar_bdone_bidx;
+  wire wlast_valid;
+  wire [B_INDEX_WIDTH-1:0] wlast_bidx;
 
   // FABRIC PORT, WRITE TRACKER SIDE
   wire wreq_valid;
@@ -729,6 +732,8 @@ module iocb_top #(
       .s_b_rt(b_rt),
       .m_bsent_valid(atomic_bsent_valid),
       .m_bsent_index(atomic_bsent_index),
+      .m_wlast_valid(wlast_valid),
+      .m_wlast_bidx(wlast_bidx),
       .s_r_valid(r_valid),
       .s_r_ready(r_ready),
       .s_r_id(r_id),
@@ -736,6 +741,8 @@ module iocb_top #(
       .s_r_resp(r_resp),
       .s_r_last(r_last),
       .s_r_poison(r_poison),
+      .s_r_first(r_first),
+      .cfg_poison_slverr(cfg_poison_slverr),
       .err_valid(fe_err_valid),
       .err_type(fe_err_type),
       .err_addr(fe_err_addr),
@@ -1076,6 +1083,8 @@ module iocb_top #(
       .wt_bdone_rt_index(wt_bdone_rt_index),
       .bar_bdone_valid(bar_bdone_valid),
       .bar_bdone_bidx(bar_bdone_bidx),
+      .wlast_valid(wlast_valid),
+      .wlast_bidx(wlast_bidx),
       .rt_alloc_valid(rt_alloc_valid),
       .rt_alloc_index(rt_alloc_index),
       .rt_alloc_rbidx(rt_alloc_rbidx),
@@ -1088,7 +1097,6 @@ module iocb_top #(
       .rdata_read_index(rdata_read_index),
       .rdata_read_beat(rdata_read_beat),
       .rdata_read_data(rdata_read_data),
-      .cfg_poison_slverr(cfg_poison_slverr),
       .m_b_valid(b_valid),
       .m_b_ready(b_ready),
       .m_b_id(b_id),
@@ -1102,7 +1110,8 @@ module iocb_top #(
       .m_r_data(r_data),
       .m_r_resp(r_resp),
       .m_r_last(r_last),
-      .m_r_poison(r_poison)
+      .m_r_poison(r_poison),
+      .m_r_first(r_first)
   );
 
   iocb_snoop_engine #(

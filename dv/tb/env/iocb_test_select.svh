@@ -138,6 +138,9 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "w_before_aw": begin iocb_test_w_before_aw test = new(env); return test; end
     "poison_slverr_timing": begin iocb_test_poison_slverr_timing test = new(env); return test; end
     "irq_in_reset": begin iocb_test_irq_in_reset test = new(env); return test; end
+    "local_b_after_w": begin iocb_test_local_b_after_w test = new(env); return test; end
+    "poison_line_setting": begin iocb_test_poison_line_setting test = new(env); return test; end
+    "irq_reset": begin iocb_test_irq_reset test = new(env); return test; end
     default: return null;
   endcase
 endfunction
