@@ -1721,6 +1721,19 @@ no allocation field is broadcast from one register to every entry. The
 own-commit compare runs one cycle after ``wt_commit``, and the ATOMIC compare
 one cycle after ``atomic_sent``. Each group of 16 entries compares against its
 own copy of those lines, registered with its allocation copy.
+
+The request register is loaded, from the pick or from ``rt_alloc``, only
+when a read-lane credit will be in hand in the next cycle. That is
+``m_rreq_ready`` while the register is empty and ``m_rreq_spare`` (two or
+more credits) while it is being sent. A loaded request is therefore taken by
+the fabric port in the next cycle and is valid on ``m_fab_rreq`` in the
+cycle after. The entry decides the opcode at the pick, READ_WATCHED before
+the read's ordering point and READ_ONCE at or after it, and its watch starts
+with the handshake on ``m_rreq``. A read that waits for a credit, a resend
+after a CREDIT_GRANT included, stays unpicked, so its opcode still follows
+its ordering point when the credit comes. A fall of the link acknowledge can
+leave a request in the register, and it is then held unchanged until reset.
+
 ``rt_ready`` is set when a line's final data is in the read
 data RAM, its ordering point has passed and no replay is pending.
 ``rt_resp_flat`` and ``rt_poison`` qualify it. The reorder unit reads one AXI

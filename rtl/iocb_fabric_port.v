@@ -104,6 +104,7 @@ module iocb_fabric_port #(
     m_wdat_error,
     s_rreq_valid,
     s_rreq_ready,
+    s_rreq_spare,
     s_rreq_opcode,
     s_rreq_index,
     s_rreq_home,
@@ -249,6 +250,7 @@ module iocb_fabric_port #(
   output wire [IOCB_FAB_ERROR_WIDTH-1:0] m_wdat_error;
   input wire s_rreq_valid;
   output wire s_rreq_ready;
+  output wire s_rreq_spare;  // a credit is left after a send in this cycle
   input wire [IOCB_FAB_OPCODE_WIDTH-1:0] s_rreq_opcode;
   input wire [RT_INDEX_WIDTH-1:0] s_rreq_index;
   input wire [IOCB_HOME_WIDTH-1:0] s_rreq_home;
@@ -313,6 +315,7 @@ module iocb_fabric_port #(
 
   // CREDITS
   wire rreq_available;
+  wire rreq_spare;
   wire wreq_available;
   wire dat_available;
   wire dat_unreserved_available;
@@ -347,6 +350,7 @@ module iocb_fabric_port #(
       .dat_send_reserved(reserved_send),
       .rsp_send(rsp_send),
       .rreq_available(rreq_available),
+      .rreq_spare(rreq_spare),
       .wreq_available(wreq_available),
       .dat_available(dat_available),
       .dat_unreserved_available(dat_unreserved_available),
@@ -376,6 +380,7 @@ module iocb_fabric_port #(
   reg rreq_allow_retry_reg;
 
   assign s_rreq_ready = link_active & rreq_available;
+  assign s_rreq_spare = link_active & rreq_spare;
   assign rreq_send = s_rreq_valid & s_rreq_ready;
 
   always @(posedge clk) begin

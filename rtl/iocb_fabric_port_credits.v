@@ -15,6 +15,7 @@ module iocb_fabric_port_credits #(
     dat_send_reserved,
     rsp_send,
     rreq_available,
+    rreq_spare,
     wreq_available,
     dat_available,
     dat_unreserved_available,
@@ -63,6 +64,7 @@ module iocb_fabric_port_credits #(
   input wire dat_send_reserved;
   input wire rsp_send;
   output wire rreq_available;
+  output wire rreq_spare;  // a second read-lane credit in hand
   output wire wreq_available;
   output wire dat_available;
   output wire dat_unreserved_available;
@@ -163,6 +165,7 @@ module iocb_fabric_port_credits #(
   end
 
   assign rreq_available = rreq_count_reg != {CREDIT_WIDTH{1'b0}};
+  assign rreq_spare = rreq_count_reg > {{(CREDIT_WIDTH - 1) {1'b0}}, 1'b1};
   assign wreq_available = wreq_count_reg != {CREDIT_WIDTH{1'b0}};
   assign dat_available = dat_count_reg != {CREDIT_WIDTH{1'b0}};
   assign dat_unreserved_available = dat_count_reg > RESERVE;

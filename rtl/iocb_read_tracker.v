@@ -54,6 +54,7 @@ module iocb_read_tracker #(
     rt_device_done_valid,
     m_rreq_valid,
     m_rreq_ready,
+    m_rreq_spare,
     m_rreq_opcode,
     m_rreq_index,
     m_rreq_home,
@@ -140,6 +141,7 @@ module iocb_read_tracker #(
   output wire rt_device_done_valid;
   output wire m_rreq_valid;
   input wire m_rreq_ready;
+  input wire m_rreq_spare;  // a credit is left after a send in this cycle
   output wire [IOCB_FAB_OPCODE_WIDTH-1:0] m_rreq_opcode;
   output wire [RT_INDEX_WIDTH-1:0] m_rreq_index;
   output wire [IOCB_HOME_WIDTH-1:0] m_rreq_home;
@@ -273,10 +275,15 @@ module iocb_read_tracker #(
   wire [ALLOC_GROUPS*LINE_ADDR_WIDTH-1:0] atomic_sent_line_reg;
 
   // REQUEST REGISTER CONTROL
+  // A request is loaded only when a read-lane credit is sure to be in hand in
+  // the next cycle, so it leaves in the cycle after its pick. A read that
+  // waits for a credit stays unpicked, and its opcode and watch follow its
+  // ordering point until it goes.
   reg rreq_valid_reg;
   reg [RT_INDEX_WIDTH-1:0] rreq_index_reg;
   wire rreq_free;
   wire rreq_sent;
+  wire rreq_open;
   wire pick_valid;
   wire pick_load;
   wire bypass_open;
@@ -285,9 +292,10 @@ module iocb_read_tracker #(
 
   assign rreq_free   = ~rreq_valid_reg | m_rreq_ready;
   assign rreq_sent   = rreq_valid_reg & m_rreq_ready;
+  assign rreq_open   = m_rreq_ready & (~rreq_valid_reg | m_rreq_spare);
   assign device_turn = dev_go_valid & ~dev_go_write;
-  assign pick_load   = rreq_free & pick_valid;
-  assign bypass_open = rreq_free & ~pick_valid;
+  assign pick_load   = rreq_open & pick_valid;
+  assign bypass_open = rreq_open & ~pick_valid;
   assign bypass_load = bypass_open & alloc_can_send;
 
   // GROUP COPIES
@@ -506,7 +514,7 @@ module iocb_read_tracker #(
     if (!rst_n) begin
       rreq_valid_reg <= 1'b0;
     end else if (rreq_free) begin
-      rreq_valid_reg <= pick_valid | alloc_can_send;
+      rreq_valid_reg <= pick_load | bypass_load;
     end
   end
 

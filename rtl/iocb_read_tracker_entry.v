@@ -301,7 +301,9 @@ module iocb_read_tracker_entry #(
       end
     end
 
-    // A snapshot sent after the ordering point is fresh and settles any mark.
+    // A pick is made only when its request can leave in the next cycle, so
+    // the watch starts with the handshake on m_rreq. A snapshot sent after
+    // the ordering point is fresh and settles any mark.
     if (send_valid) begin
       watched_next = send_watched;
     end

@@ -521,6 +521,7 @@ module iocb_top #(
   // FABRIC PORT, READ TRACKER SIDE
   wire rreq_valid;
   wire rreq_ready;
+  wire rreq_spare;
   wire [IOCB_FAB_OPCODE_WIDTH-1:0] rreq_opcode;
   wire [RT_INDEX_WIDTH-1:0] rreq_index;
   wire [IOCB_HOME_WIDTH-1:0] rreq_home;
@@ -1017,6 +1018,7 @@ module iocb_top #(
       .rt_device_done_valid(rt_device_done_valid),
       .m_rreq_valid(rreq_valid),
       .m_rreq_ready(rreq_ready),
+      .m_rreq_spare(rreq_spare),
       .m_rreq_opcode(rreq_opcode),
       .m_rreq_index(rreq_index),
       .m_rreq_home(rreq_home),
@@ -1245,6 +1247,7 @@ module iocb_top #(
       .m_wdat_error(wdat_error),
       .s_rreq_valid(rreq_valid),
       .s_rreq_ready(rreq_ready),
+      .s_rreq_spare(rreq_spare),
       .s_rreq_opcode(rreq_opcode),
       .s_rreq_index(rreq_index),
       .s_rreq_home(rreq_home),

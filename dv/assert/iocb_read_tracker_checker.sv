@@ -27,6 +27,8 @@ module iocb_read_tracker_checker #(
     input logic err_valid
 );
 
+  `include "iocb_defs.vh"
+
   logic reset_seen = 1'b0;
 
   always @(posedge clk) begin
@@ -55,6 +57,16 @@ module iocb_read_tracker_checker #(
        m_rreq_allow_retry}
   ))
   else $error("%m: request dropped or changed while stalled");
+
+  // A READ_WATCHED leaves on m_fab_rreq in the cycle after this handshake,
+  // and its read must not have passed its ordering point before then. A
+  // request taken straight from rt_alloc is handed over before its entry is
+  // written.
+  watched_request_before_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rreq_valid && m_rreq_ready && m_rreq_opcode == IOCB_REQ_READ_WATCHED |->
+      rt_watched[m_rreq_index] || $past(rt_alloc_valid) && $past(rt_alloc_index) == m_rreq_index)
+  else $error("%m: READ_WATCHED of tracker %0d sent after its ordering point", m_rreq_index);
 
   // READ DATA
   read_of_ready_line :

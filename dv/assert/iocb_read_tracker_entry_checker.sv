@@ -8,6 +8,8 @@ module iocb_read_tracker_entry_checker (
     input logic done,
     input logic alloc_valid,
     input logic send_valid,
+    input logic sent_valid,
+    input logic alloc_sent,
     input logic rsp_valid,
     input logic dat_valid,
     input logic regrant_valid,
@@ -27,6 +29,13 @@ module iocb_read_tracker_entry_checker (
   send_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) send_valid |-> waiting_to_send)
   else $error("%m: request sent while another is outstanding");
+
+  // The opcode and the watch are decided at the pick, so the request must
+  // leave in the next cycle.
+  sent_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> $past(send_valid) || alloc_valid && alloc_sent)
+  else $error("%m: request sent later than the cycle after its pick");
 
   answer_when_pending :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid || dat_valid |-> pending)
@@ -67,6 +76,8 @@ bind iocb_read_tracker_entry iocb_read_tracker_entry_checker u_entry_checker (
     .done(state_reg == STATE_DONE),
     .alloc_valid(alloc_valid),
     .send_valid(send_valid),
+    .sent_valid(sent_valid),
+    .alloc_sent(alloc_sent),
     .rsp_valid(rsp_valid),
     .dat_valid(dat_valid),
     .regrant_valid(regrant_valid),

@@ -652,7 +652,9 @@ endmodule
 // wt_alloc. The home answers each read lane request and each ATOMIC message
 // once (H2), with READ_DATA or ATOMIC_RESULT for a read or an atomic,
 // COMPLETION for CLEAN and INVALIDATE, and RETRY only for a request sent with
-// allow_retry high, and sends a credit grant only to a retried request.
+// allow_retry high, and sends a credit grant only to a retried request. A
+// second read-lane credit in hand implies a first, which is still there in
+// the next cycle.
 module iocb_read_home_env #(
     parameter READ_TRACKERS = 4
 ) (
@@ -670,6 +672,7 @@ module iocb_read_home_env #(
     atomic_sent_index,
     m_rreq_valid,
     m_rreq_ready,
+    m_rreq_spare,
     m_rreq_opcode,
     m_rreq_index,
     m_rreq_allow_retry,
@@ -700,6 +703,7 @@ module iocb_read_home_env #(
   input wire [RT_INDEX_WIDTH-1:0] atomic_sent_index;
   input wire m_rreq_valid;
   input wire m_rreq_ready;
+  input wire m_rreq_spare;
   input wire [IOCB_FAB_OPCODE_WIDTH-1:0] m_rreq_opcode;
   input wire [RT_INDEX_WIDTH-1:0] m_rreq_index;
   input wire m_rreq_allow_retry;
@@ -714,6 +718,22 @@ module iocb_read_home_env #(
   wire request_sent;
 
   assign request_sent = m_rreq_valid & m_rreq_ready;
+
+  // READ LANE CREDITS
+  reg spare_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spare_prev <= 1'b0;
+    end else begin
+      spare_prev <= m_rreq_spare;
+    end
+  end
+
+  read_spare_credit :
+  assume property (@(posedge clk) !(m_rreq_spare && !m_rreq_ready));
+  read_spare_kept :
+  assume property (@(posedge clk) !(spare_prev && !m_rreq_ready));
 
   genvar tracker;
   generate

@@ -37,6 +37,7 @@ module iocb_formal_read #(
     rdata_read_index,
     rdata_read_beat,
     m_rreq_ready,
+    m_rreq_spare,
     s_rrsp_valid,
     s_rrsp_opcode,
     s_rrsp_index,
@@ -90,6 +91,7 @@ module iocb_formal_read #(
   input wire [RT_INDEX_WIDTH-1:0] rdata_read_index;
   input wire [BEAT_INDEX_WIDTH-1:0] rdata_read_beat;
   input wire m_rreq_ready;
+  input wire m_rreq_spare;
   input wire s_rrsp_valid;
   input wire [IOCB_FAB_OPCODE_WIDTH-1:0] s_rrsp_opcode;
   input wire [RT_INDEX_WIDTH-1:0] s_rrsp_index;
@@ -209,6 +211,7 @@ module iocb_formal_read #(
       .rt_device_done_valid(rt_device_done_valid),
       .m_rreq_valid(m_rreq_valid),
       .m_rreq_ready(m_rreq_ready),
+      .m_rreq_spare(m_rreq_spare),
       .m_rreq_opcode(m_rreq_opcode),
       .m_rreq_index(m_rreq_index),
       .m_rreq_home(m_rreq_home),

@@ -15,6 +15,7 @@ bind iocb_formal_read iocb_read_home_env #(
     .atomic_sent_index(atomic_sent_index),
     .m_rreq_valid(m_rreq_valid),
     .m_rreq_ready(m_rreq_ready),
+    .m_rreq_spare(m_rreq_spare),
     .m_rreq_opcode(m_rreq_opcode),
     .m_rreq_index(m_rreq_index),
     .m_rreq_allow_retry(m_rreq_allow_retry),

@@ -8,7 +8,7 @@ module iocb_read_timely_env #(
     parameter READ_TRACKERS = 4,
     parameter ANSWER_BOUND = 2,  // home answer after the request or ATOMIC leaves
     parameter GRANT_BOUND = 1,  // credit grant after RETRY
-    parameter READY_BOUND = 1,  // m_rreq_ready and m_atomic_done_ready
+    parameter READY_BOUND = 1,  // m_rreq_ready, m_rreq_spare and m_atomic_done_ready
     parameter ORDER_BOUND = 3,  // ordering point, may_issue, device turn, ATOMIC message
     parameter RELEASE_BOUND = 2,  // release after the line is ready
     parameter B_BOUND = 2  // B of an atomic after its result is taken
@@ -34,6 +34,7 @@ module iocb_read_timely_env #(
     m_atomic_done_ready,
     m_rreq_valid,
     m_rreq_ready,
+    m_rreq_spare,
     s_rrsp_valid,
     s_rrsp_index,
     s_rrsp_error,
@@ -85,6 +86,7 @@ module iocb_read_timely_env #(
   input logic m_atomic_done_ready;
   input logic m_rreq_valid;
   input logic m_rreq_ready;
+  input logic m_rreq_spare;
   input logic s_rrsp_valid;
   input logic [RT_INDEX_WIDTH-1:0] s_rrsp_index;
   input logic [IOCB_FAB_ERROR_WIDTH-1:0] s_rrsp_error;
@@ -153,20 +155,25 @@ module iocb_read_timely_env #(
 
   // SHARED PORTS
   logic [WAIT_WIDTH-1:0] rreq_wait;
+  logic [WAIT_WIDTH-1:0] spare_wait;
   logic [WAIT_WIDTH-1:0] done_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rreq_wait <= '0;
+      spare_wait <= '0;
       done_wait <= '0;
     end else begin
       rreq_wait <= step(m_rreq_valid && !m_rreq_ready, rreq_wait);
+      spare_wait <= step(!m_rreq_spare, spare_wait);
       done_wait <= step(m_atomic_done_valid && !m_atomic_done_ready, done_wait);
     end
   end
 
   rreq_ready_in_time :
   assume property (@(posedge clk) !(m_rreq_valid && rreq_wait >= READY_BOUND - 1 && !m_rreq_ready));
+  rreq_spare_in_time :
+  assume property (@(posedge clk) !(spare_wait >= READY_BOUND - 1 && !m_rreq_spare));
   done_ready_in_time :
   assume property (@(posedge clk)
       !(m_atomic_done_valid && done_wait >= READY_BOUND - 1 && !m_atomic_done_ready));

@@ -22,6 +22,7 @@ bind iocb_formal_read iocb_read_timely_env #(
     .m_atomic_done_ready(m_atomic_done_ready),
     .m_rreq_valid(m_rreq_valid),
     .m_rreq_ready(m_rreq_ready),
+    .m_rreq_spare(m_rreq_spare),
     .s_rrsp_valid(s_rrsp_valid),
     .s_rrsp_index(s_rrsp_index),
     .s_rrsp_error(s_rrsp_error),
