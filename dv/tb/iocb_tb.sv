@@ -32,6 +32,7 @@ package iocb_tb_pkg;
   `include "env/iocb_tests_chains.svh"
   `include "env/iocb_tests_younger.svh"
   `include "env/iocb_tests_hold.svh"
+  `include "env/iocb_tests_readsend.svh"
   `include "env/iocb_test_select.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND

@@ -49,6 +49,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "order_own_commit": begin iocb_test_order_own_commit test = new(env); return test; end
     "read_replay": begin iocb_test_read_replay test = new(env); return test; end
     "read_resend": begin iocb_test_read_resend test = new(env); return test; end
+    "read_send_credit": begin iocb_test_read_send_credit test = new(env); return test; end
     "read_share_reader": begin iocb_test_read_share_reader test = new(env); return test; end
     "read_replay_error": begin iocb_test_read_replay_error test = new(env); return test; end
     "read_timeout": begin iocb_test_read_timeout test = new(env); return test; end
