@@ -476,11 +476,13 @@ class iocb_test_reset_held_snoop extends iocb_directed_test;
       bit [41:0]     lines[$];
       int            writes = 3 + round % 4;
       int            waited = 0;
+      int            round_start;
       bit            granted;
 
       env.wait_link();
       while (env.home.bridge_hand[HOME_CHANNEL_DAT] < env.cfg.dat_credits) @(posedge env.axi_vif.clk);
       env.home.hold_credits(HOME_CHANNEL_DAT);
+      round_start = env.home.now;
       for (int n = 0; n < writes; n++) begin
         lines.push_back(test_line(n % 4, 32 * round + 2 * n + 1));
         env.send(line_burst(1, n, lines[n], 1));
@@ -501,7 +503,9 @@ class iocb_test_reset_held_snoop extends iocb_directed_test;
         follow_snoop(round % 4);
       join_none
       foreach (lines[n]) begin
-        if (env.home.lines[lines[n]].owner == OWNER_BRIDGE && count(HOME_LOG_DAT_IN, lines[n]) == 0) begin
+        // The traffic after an earlier reset may have written the line back.
+        if (env.home.lines[lines[n]].owner == OWNER_BRIDGE
+            && last_cycle(HOME_LOG_DAT_IN, lines[n]) < round_start) begin
           void'(env.home.cpu_submit(CPU_STEAL, n % 2, lines[n], '0));
           granted = 1;
           break;
