@@ -684,6 +684,12 @@ a minute.
        write commits first, the read must be sent again as READ_ONCE.
        Otherwise it is sent again as READ_WATCHED, and a later
        SNP_INVALIDATE must still replay it.
+   * - top_read_send_credit_small, _mid
+     - The home gives one read-lane credit, and a read of another ID takes
+       it while the home keeps its return. A watched read of ID 1, and in a
+       second case the resend of a retried one, waits for the credit while
+       the older write of ID 1 commits. Each must leave as READ_ONCE once
+       the credit comes back, 60 cycles after the commit.
    * - top_read_share_reader_small, _mid
      - The home sends SNP_SHARE for a line where the bridge has only a
        watched read, which H8 forbids a real home to do. The answer must be
@@ -2043,6 +2049,8 @@ of the read proof.
      - 1
    * - ``m_rreq_ready`` and ``m_atomic_done_ready`` while valid
      - 1
+   * - ``m_rreq_spare``, at any time
+     - 1
    * - ``rt_may_issue`` and ``rt_order_point`` after ``rt_alloc``, and set
        from then on
      - 3
@@ -2240,7 +2248,9 @@ assumptions of the port proof encode H1 and H9 only.
   bits (``rt_alloc_may_issue``, ``rt_alloc_order_point``, ``rt_may_issue``,
   ``rt_order_point``),
   snoop marks, commits, device turns, timeout ticks, the B handshake of an
-  atomic and the ready signals are free.
+  atomic and the ready signals are free, except that ``m_rreq_spare`` comes
+  only with ``m_rreq_ready`` and keeps ``m_rreq_ready`` high in the next
+  cycle, as two credits in hand do.
 
 * Progress tasks. The timely environments and the rules of the ordering
   table listed under Progress, in ``dv/formal/iocb_formal_read_progress.sv``
