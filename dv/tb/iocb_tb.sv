@@ -35,6 +35,7 @@ package iocb_tb_pkg;
   `include "env/iocb_tests_repair_read.svh"
   `include "env/iocb_tests_repair_rob.svh"
   `include "env/iocb_tests_rob.svh"
+  `include "env/iocb_tests_readsend.svh"
   `include "env/iocb_test_select.svh"
 endpackage
 // verilator lint_on WIDTHEXPAND
