@@ -30,6 +30,7 @@ rtl/iocb_order_table_write_entry.v
 rtl/iocb_read_tracker.v
 rtl/iocb_read_tracker_entry.v
 rtl/iocb_read_tracker_report.v
+rtl/iocb_read_tracker_probe.v
 rtl/iocb_resp_rob.v
 rtl/iocb_resp_rob_bresp.v
 rtl/iocb_resp_rob_rbeat.v
@@ -40,6 +41,7 @@ rtl/iocb_write_tracker_commit.v
 rtl/iocb_write_tracker_entry.v
 rtl/iocb_write_tracker_report.v
 rtl/iocb_write_tracker_request.v
+rtl/iocb_write_tracker_probe.v
 rtl/iocb_write_tracker_writeback.v
 rtl/iocb_write_tracker_ack.v
 rtl/iocb_write_tracker_select.v

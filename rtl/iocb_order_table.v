@@ -85,6 +85,9 @@ module iocb_order_table #(
     rt_alloc_tag,
     rt_alloc_may_issue,
     rt_alloc_order_point,
+    rt_link_valid,
+    rt_link_line,
+    rt_link_may_issue,
     wt_line_flat,
     wt_busy,
     wt_retire_valid,
@@ -190,6 +193,9 @@ module iocb_order_table #(
   output wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
   output wire rt_alloc_may_issue;
   output wire rt_alloc_order_point;
+  output wire rt_link_valid;
+  output wire [LINE_ADDR_WIDTH-1:0] rt_link_line;
+  output wire rt_link_may_issue;
   input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
   input wire [WRITE_TRACKERS-1:0] wt_busy;
   input wire wt_retire_valid;
@@ -1093,6 +1099,9 @@ module iocb_order_table #(
       .read_link_load(read_link_load),
       .atomic_alloc(atomic_alloc),
       .read_link_leave(read_link_leave),
+      .rt_link_valid(rt_link_valid),
+      .rt_link_line(rt_link_line),
+      .rt_link_may_issue(rt_link_may_issue),
       .rt_alloc_valid(rt_alloc_valid),
       .rt_alloc_index(rt_alloc_index),
       .rt_alloc_line(rt_alloc_line),

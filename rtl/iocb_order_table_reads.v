@@ -56,6 +56,9 @@ module iocb_order_table_reads #(
     read_link_load,
     atomic_alloc,
     read_link_leave,
+    rt_link_valid,
+    rt_link_line,
+    rt_link_may_issue,
     rt_alloc_valid,
     rt_alloc_index,
     rt_alloc_line,
@@ -140,6 +143,9 @@ module iocb_order_table_reads #(
   output wire read_link_load;  // the read link registers take the offered read
   output wire atomic_alloc;
   output wire read_link_leave;
+  output wire rt_link_valid;  // the read in the link stage, for the write probe
+  output wire [LINE_ADDR_WIDTH-1:0] rt_link_line;
+  output wire rt_link_may_issue;
   output wire rt_alloc_valid;
   output wire [RT_INDEX_WIDTH-1:0] rt_alloc_index;
   output wire [LINE_ADDR_WIDTH-1:0] rt_alloc_line;
@@ -327,6 +333,9 @@ module iocb_order_table_reads #(
   assign read_link_valid = read_link_valid_reg;
   assign read_link_device = read_link_rtype_reg == IOCB_RTYPE_DEVICE;
   assign read_link_load = !read_link_stay;
+  assign rt_link_valid = read_link_valid_reg;
+  assign rt_link_line = read_link_line_reg;
+  assign rt_link_may_issue = line_clear;
 
   // GROUP COPIES
   // The allocation reaches the read entries one cycle later from a copy per

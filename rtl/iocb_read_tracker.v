@@ -78,7 +78,16 @@ module iocb_read_tracker #(
     err_id,
     err_tag,
     rt_alloc_id,
-    rt_alloc_tag
+    rt_alloc_tag,
+    rt_link_valid,
+    rt_link_line,
+    rt_link_may_issue,
+    wt_probe_valid,
+    wt_probe_index,
+    wt_probe_line,
+    rt_probe_valid,
+    rt_probe_index,
+    rt_probe_blocked
 );
 
   `include "iocb_defs.vh"
@@ -165,6 +174,18 @@ module iocb_read_tracker #(
   output wire [IOCB_TAG_WIDTH-1:0] err_tag;
   input wire [ID_WIDTH-1:0] rt_alloc_id;
   input wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
+
+  // WRITE PROBE
+  input wire rt_link_valid;
+  input wire [LINE_ADDR_WIDTH-1:0] rt_link_line;
+  input wire rt_link_may_issue;
+  input wire wt_probe_valid;
+  input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  output wire rt_probe_valid;
+  output wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
+  output wire rt_probe_blocked;
+  wire [READ_TRACKERS-1:0] hold_writes;
 
   // REPORT FIELDS
   wire [READ_TRACKERS*ID_WIDTH-1:0] id_flat;
@@ -444,7 +465,8 @@ module iocb_read_tracker #(
           .alloc_id(alloc_id_reg[GROUP*ID_WIDTH+:ID_WIDTH]),
           .alloc_tag(alloc_tag_reg[GROUP*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
           .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
-          .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH])
+          .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
+          .hold_writes(hold_writes[tracker])
       );
 
       assign atomic_mark[tracker] = atomic_valid &
@@ -639,6 +661,31 @@ module iocb_read_tracker #(
       .m_atomic_done_ready(m_atomic_done_ready),
       .m_atomic_done_index(m_atomic_done_index),
       .m_atomic_done_resp(m_atomic_done_resp)
+  );
+
+  // WRITE PROBE
+  iocb_read_tracker_probe #(
+      .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+      .WRITE_TRACKERS(WRITE_TRACKERS),
+      .READ_TRACKERS(READ_TRACKERS)
+  ) u_probe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wt_probe_valid(wt_probe_valid),
+      .wt_probe_index(wt_probe_index),
+      .wt_probe_line(wt_probe_line),
+      .line_flat(rt_line_flat),
+      .hold_writes(hold_writes),
+      .rt_alloc_valid(rt_alloc_valid),
+      .rt_alloc_opcode(rt_alloc_opcode),
+      .rt_alloc_line(rt_alloc_line),
+      .rt_alloc_may_issue(rt_alloc_may_issue),
+      .rt_link_valid(rt_link_valid),
+      .rt_link_line(rt_link_line),
+      .rt_link_may_issue(rt_link_may_issue),
+      .rt_probe_valid(rt_probe_valid),
+      .rt_probe_index(rt_probe_index),
+      .rt_probe_blocked(rt_probe_blocked)
   );
 
   // DEVICE COMPLETION

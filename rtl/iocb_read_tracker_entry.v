@@ -58,7 +58,8 @@ module iocb_read_tracker_entry #(
     alloc_id,
     alloc_tag,
     id,
-    tag
+    tag,
+    hold_writes
 );
 
   `include "iocb_defs.vh"
@@ -135,6 +136,7 @@ module iocb_read_tracker_entry #(
   input wire [IOCB_TAG_WIDTH-1:0] alloc_tag;
   output wire [ID_WIDTH-1:0] id;
   output wire [IOCB_TAG_WIDTH-1:0] tag;
+  output wire hold_writes;  // writes of the line wait for this read's answer
 
   function [IOCB_AXI_RESP_WIDTH-1:0] fabric_resp;
     input [IOCB_FAB_ERROR_WIDTH-1:0] error;
@@ -502,5 +504,11 @@ module iocb_read_tracker_entry #(
 
   assign id  = id_reg;
   assign tag = tag_reg;
+
+  // WRITE HOLD
+  // A read that still waits on an older write of its line is left out,
+  // because the writes it would hold wait for that write too.
+  assign hold_writes = may_issue & ~is_atomic & ~timed_out_reg &
+      ((state_reg == STATE_WAIT) | (state_reg == STATE_PENDING) | (state_reg == STATE_RETRY));
 
 endmodule

@@ -413,6 +413,17 @@ module iocb_top #(
   wire rt_alloc_may_issue;
   wire rt_alloc_order_point;
   wire [READ_TRACKERS-1:0] rt_order_point;
+
+  // WRITE PROBE
+  wire rt_link_valid;
+  wire [LINE_ADDR_WIDTH-1:0] rt_link_line;
+  wire rt_link_may_issue;
+  wire wt_probe_valid;
+  wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  wire rt_probe_valid;
+  wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
+  wire rt_probe_blocked;
   // No unit reads these vectors. The bound cover points read the IDs.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WRITE_TRACKERS*ID_WIDTH-1:0] wt_id_flat;
@@ -841,6 +852,9 @@ module iocb_top #(
       .rt_alloc_tag(rt_alloc_tag),
       .rt_alloc_may_issue(rt_alloc_may_issue),
       .rt_alloc_order_point(rt_alloc_order_point),
+      .rt_link_valid(rt_link_valid),
+      .rt_link_line(rt_link_line),
+      .rt_link_may_issue(rt_link_may_issue),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),
@@ -891,6 +905,12 @@ module iocb_top #(
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
+      .wt_probe_valid(wt_probe_valid),
+      .wt_probe_index(wt_probe_index),
+      .wt_probe_line(wt_probe_line),
+      .rt_probe_valid(rt_probe_valid),
+      .rt_probe_index(rt_probe_index),
+      .rt_probe_blocked(rt_probe_blocked),
       .dev_go_valid(wt_go_valid),
       .dev_go_write(dev_go_write),
       .dev_go_index(wt_go_index),
@@ -1041,7 +1061,16 @@ module iocb_top #(
       .err_id(rt_err_id),
       .err_tag(rt_err_tag),
       .rt_alloc_id(rt_alloc_id),
-      .rt_alloc_tag(rt_alloc_tag)
+      .rt_alloc_tag(rt_alloc_tag),
+      .rt_link_valid(rt_link_valid),
+      .rt_link_line(rt_link_line),
+      .rt_link_may_issue(rt_link_may_issue),
+      .wt_probe_valid(wt_probe_valid),
+      .wt_probe_index(wt_probe_index),
+      .wt_probe_line(wt_probe_line),
+      .rt_probe_valid(rt_probe_valid),
+      .rt_probe_index(rt_probe_index),
+      .rt_probe_blocked(rt_probe_blocked)
   );
 
   iocb_resp_rob #(

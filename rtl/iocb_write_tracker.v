@@ -32,6 +32,12 @@ module iocb_write_tracker #(
     wt_may_commit,
     wt_chain_valid,
     wt_chain_index_flat,
+    wt_probe_valid,
+    wt_probe_index,
+    wt_probe_line,
+    rt_probe_valid,
+    rt_probe_index,
+    rt_probe_blocked,
     dev_go_valid,
     dev_go_write,
     dev_go_index,
@@ -138,6 +144,14 @@ module iocb_write_tracker #(
   input wire [WRITE_TRACKERS-1:0] wt_may_commit;
   input wire [WRITE_TRACKERS-1:0] wt_chain_valid;
   input wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
+
+  // READ PROBE
+  output wire wt_probe_valid;
+  output wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  output wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  input wire rt_probe_valid;
+  input wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
+  input wire rt_probe_blocked;
   input wire dev_go_valid;
   input wire dev_go_write;
   input wire [DEV_INDEX_WIDTH-1:0] dev_go_index;
@@ -239,6 +253,10 @@ module iocb_write_tracker #(
   wire [WRITE_TRACKERS*IOCB_ATTR_WIDTH-1:0] attr_flat;
   wire [WRITE_TRACKERS-1:0] full;
   wire [WRITE_TRACKERS-1:0] wb_poison;
+  wire [WRITE_TRACKERS-1:0] probe_want;
+  wire [WRITE_TRACKERS-1:0] probe_start;
+  wire [WRITE_TRACKERS-1:0] probe_done;
+  wire [WRITE_TRACKERS-1:0] probe_pass;
   wire [WRITE_TRACKERS-1:0] request;
   wire [WRITE_TRACKERS-1:0] request_allow_retry;
   wire [WRITE_TRACKERS-1:0] granted;
@@ -511,6 +529,9 @@ module iocb_write_tracker #(
           .line_done_full(&line_done_mask),
           .may_request(wt_may_request[tracker]),
           .may_commit(wt_may_commit[tracker]),
+          .probe_start(probe_start[tracker]),
+          .probe_done(probe_done[tracker]),
+          .probe_pass(probe_pass[tracker]),
           .send_valid(request_send[tracker]),
           .launch_valid((request_launch & (m_wreq_index == TRACKER_INDEX)) |
                         (device_launch & (m_wb_index == TRACKER_INDEX))),
@@ -552,6 +573,7 @@ module iocb_write_tracker #(
           .full(full[tracker]),
           .attr(attr_flat[tracker*IOCB_ATTR_WIDTH+:IOCB_ATTR_WIDTH]),
           .wb_poison(wb_poison[tracker]),
+          .probe_want(probe_want[tracker]),
           .request(request[tracker]),
           .request_allow_retry(request_allow_retry[tracker]),
           .granted(granted[tracker]),
@@ -573,6 +595,26 @@ module iocb_write_tracker #(
       );
     end
   endgenerate
+
+  // READ PROBE
+  iocb_write_tracker_probe #(
+      .LINE_ADDR_WIDTH(LINE_ADDR_WIDTH),
+      .WRITE_TRACKERS(WRITE_TRACKERS)
+  ) u_probe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want(probe_want),
+      .line_flat(wt_line_flat),
+      .start_onehot(probe_start),
+      .done_onehot(probe_done),
+      .pass_onehot(probe_pass),
+      .wt_probe_valid(wt_probe_valid),
+      .wt_probe_index(wt_probe_index),
+      .wt_probe_line(wt_probe_line),
+      .rt_probe_valid(rt_probe_valid),
+      .rt_probe_index(rt_probe_index),
+      .rt_probe_blocked(rt_probe_blocked)
+  );
 
   // OWNERSHIP REQUESTS
   iocb_write_tracker_request #(

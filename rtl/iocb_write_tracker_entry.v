@@ -22,6 +22,9 @@ module iocb_write_tracker_entry #(
     line_done_full,
     may_request,
     may_commit,
+    probe_start,
+    probe_done,
+    probe_pass,
     send_valid,
     launch_valid,
     rsp_valid,
@@ -58,6 +61,7 @@ module iocb_write_tracker_entry #(
     full,
     attr,
     wb_poison,
+    probe_want,
     request,
     request_allow_retry,
     granted,
@@ -116,6 +120,9 @@ module iocb_write_tracker_entry #(
   input wire line_done_full;
   input wire may_request;
   input wire may_commit;
+  input wire probe_start;
+  input wire probe_done;
+  input wire probe_pass;  // no older read of the line is waiting for its answer
   input wire send_valid;
   input wire launch_valid;
   input wire rsp_valid;
@@ -152,6 +159,7 @@ module iocb_write_tracker_entry #(
   output wire full;
   output wire [IOCB_ATTR_WIDTH-1:0] attr;
   output wire wb_poison;
+  output wire probe_want;
   output wire request;
   output wire request_allow_retry;
   output wire granted;
@@ -488,6 +496,37 @@ module iocb_write_tracker_entry #(
     end
   end
 
+  // READ PROBE
+  // An ownership request waits for a pass from the read probe, which the
+  // entry keeps through a RETRY and loses when a snoop releases the grant.
+  reg probing_reg;
+  reg pass_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probing_reg <= 1'b0;
+      pass_reg <= 1'b0;
+    end else if (alloc_valid) begin
+      probing_reg <= 1'b0;
+      pass_reg <= 1'b0;
+    end else begin
+      if (probe_start) begin
+        probing_reg <= 1'b1;
+      end else if (probe_done) begin
+        probing_reg <= 1'b0;
+      end
+
+      if (granted && release_valid) begin
+        pass_reg <= 1'b0;
+      end else if (probing_reg && probe_pass) begin
+        pass_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign probe_want = ((state_reg == STATE_FILL) | (state_reg == STATE_ASK)) & ~device_reg &
+      (atomic_reg == {IOCB_OPCODE_WIDTH{1'b0}}) & may_request & ~pass_reg & ~probing_reg;
+
   // OUTPUTS
   assign busy = busy_reg;
   assign line = line_reg;
@@ -501,7 +540,8 @@ module iocb_write_tracker_entry #(
   assign attr[IOCB_ATTR_NONCOHERENT_BIT] = noncoherent_reg;
   assign attr[IOCB_ATTR_DEVICE_BIT] = device_reg;
   assign wb_poison = aw_poison_reg | grant_bad_reg;
-  assign request = ((state_reg == STATE_ASK) & may_request) | (state_reg == STATE_RESEND);
+  assign request = ((state_reg == STATE_ASK) & may_request & pass_reg) |
+      (state_reg == STATE_RESEND);
   assign request_allow_retry = state_reg == STATE_ASK;
   assign granted = state_reg == STATE_GRANTED;
   assign device_ready = (state_reg == STATE_DEVICE_WAIT) & may_commit;

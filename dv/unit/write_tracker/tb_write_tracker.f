@@ -11,6 +11,7 @@ rtl/common/iocb_copy_reg.v
 rtl/iocb_write_tracker_entry.v
 rtl/iocb_write_tracker_report.v
 rtl/iocb_write_tracker_request.v
+rtl/iocb_write_tracker_probe.v
 rtl/iocb_write_tracker_commit.v
 rtl/iocb_write_tracker_writeback.v
 rtl/iocb_write_tracker_ack.v

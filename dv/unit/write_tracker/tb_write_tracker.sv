@@ -128,6 +128,12 @@ module tb_write_tracker #(
   logic [N-1:0] wt_may_commit;
   logic [N-1:0] wt_chain_valid;
   logic [N*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
+  logic wt_probe_valid;
+  logic [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  logic [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  logic rt_probe_valid;
+  logic [WT_INDEX_WIDTH-1:0] rt_probe_index;
+  logic rt_probe_blocked;
   logic dev_go_valid;
   logic dev_go_write;
   logic [DEV_INDEX_WIDTH-1:0] dev_go_index;
@@ -224,6 +230,12 @@ module tb_write_tracker #(
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
+      .wt_probe_valid(wt_probe_valid),
+      .wt_probe_index(wt_probe_index),
+      .wt_probe_line(wt_probe_line),
+      .rt_probe_valid(rt_probe_valid),
+      .rt_probe_index(rt_probe_index),
+      .rt_probe_blocked(rt_probe_blocked),
       .dev_go_valid(dev_go_valid),
       .dev_go_write(dev_go_write),
       .dev_go_index(dev_go_index),
@@ -298,6 +310,31 @@ module tb_write_tracker #(
   // CLOCK
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // READ PROBE
+  // The read trackers are not modelled. Every probe is answered three cycles
+  // later, and one in four answers is blocked so that writes are probed again.
+  localparam int PROBE_DELAY = 3;
+  logic [PROBE_DELAY-1:0] probe_valid_pipe;
+  logic [WT_INDEX_WIDTH-1:0] probe_index_pipe[PROBE_DELAY];
+  logic [PROBE_DELAY-1:0] probe_blocked_pipe;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_valid_pipe <= '0;
+    end else begin
+      probe_valid_pipe <= {probe_valid_pipe[PROBE_DELAY-2:0], wt_probe_valid};
+    end
+    probe_index_pipe[0] <= wt_probe_index;
+    probe_blocked_pipe <= {probe_blocked_pipe[PROBE_DELAY-2:0], ($urandom % 4) == 0};
+    for (int stage = 1; stage < PROBE_DELAY; stage++) begin
+      probe_index_pipe[stage] <= probe_index_pipe[stage-1];
+    end
+  end
+
+  assign rt_probe_valid = probe_valid_pipe[PROBE_DELAY-1];
+  assign rt_probe_index = probe_index_pipe[PROBE_DELAY-1];
+  assign rt_probe_blocked = probe_blocked_pipe[PROBE_DELAY-1];
 
   // KNOBS
   string test;
