@@ -14,6 +14,7 @@ dv/assert/iocb_write_tracker_checker.sv
 dv/assert/iocb_snoop_engine_checker.sv
 dv/assert/iocb_read_tracker_checker.sv
 dv/assert/iocb_read_tracker_entry_checker.sv
+dv/assert/iocb_probe_checker.sv
 dv/assert/iocb_resp_rob_checker.sv
 dv/assert/iocb_atomic_checker.sv
 dv/assert/iocb_cover_entries.sv
