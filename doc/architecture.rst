@@ -455,6 +455,68 @@ Measured in the unit testbench, the commit rate is 1.00 per cycle with grants
 returned youngest first at every build, for full lines, partial lines,
 non-coherent and no-snoop writes.
 
+Read probe
+~~~~~~~~~~
+
+A coherent or non-coherent write line sends its ownership request, and its
+request after a release, only when it holds a pass from the read probe. The
+pass means that no read line of its line that was allocated before it (any
+ID) is still waiting for its answer. A read counts while its read tracker
+entry may issue (``rt_may_issue``) and its request waits to be sent, is at
+the home or waits on a retry list for its credit grant. A read that has timed
+out, an atomic's read tracker and a read that still waits for an older write
+of its line do not count. The last kind waits for a write that the probing
+write waits for too, so leaving it out keeps the hold free of deadlock. Device
+writes and atomics take no ownership and are never probed.
+
+The probe is a pipeline of six cycles with one probe per cycle:
+
+=====  ============================  ==========================================
+Cycle  Unit                          Work
+=====  ============================  ==========================================
+p0     write tracker                 round-robin pick among entries in FILL or
+                                     ASK with ``wt_may_request``, no pass and
+                                     no probe in flight, into the probe
+                                     register
+p1     read tracker                  probe copied per group of 16 entries, and
+                                     the link stage read (``rt_link_*``) and
+                                     the ``rt_alloc`` read sampled
+p2     read tracker                  every entry compares its line, and the
+                                     two sampled reads compare theirs, into
+                                     hit registers
+p3     read tracker                  OR of the hits into the result register
+                                     (``rt_probe_*``)
+p4     write tracker                 result copied per group of 16 entries
+p5     write tracker                 the entry sets its pass, or is probed
+                                     again later if blocked
+=====  ============================  ==========================================
+
+A pass is kept through a RETRY and its credit grant and is cleared by a
+release and by a new allocation. Probing starts in FILL, so for a full line
+it overlaps the W beats. A replay of a counted read that is sent after the
+pass does not hold the write.
+
+No read allocated before the write escapes the compare. The write is taken in
+T and has ``wt_may_request`` from T + 2 at the earliest, so p0 >= T + 2. A
+read taken in T or earlier is in the link stage from T + 1 until its
+``rt_alloc`` in cycle a, and its entry can be compared from a + 2, so at
+p2 the read is in one of three places:
+
+* a <= p0, and the entry is compared itself with ``rt_may_issue``, which
+  shows from a + 2,
+* a = p1, and the ``rt_alloc`` sample of p1 holds it with
+  ``rt_alloc_may_issue``,
+* a > p1, and the link stage sample of p1 holds it with the link stage's
+  line answer (``rt_link_may_issue``).
+
+The may-issue bits are current at the compare. An older write of the line
+that retires in cycle c gives the probing write ``wt_may_request`` from
+c + 2, so p0 >= c + 2. The link stage steps past that write in c + 2 and the
+read entries show it in ``rt_may_issue`` from c + 3, one cycle after the
+write tracker, which is still before p1 and p2. A read that is younger than
+the write points at it or at a younger write of the line in every one of
+these places, so it never blocks the write.
+
 Snoop engine
 ~~~~~~~~~~~~
 
@@ -704,6 +766,7 @@ watch are these:
   pick) into ``wt_commit`` and the snoop engine's same-cycle hold check,
 * the write-back merge after a macro read,
 * the ownership request and read request pickers over 128 and 256 trackers,
+* the read probe compare of one line with 256 read tracker lines,
 * the R start pick over 256 trackers and the R beat address step,
 * the snoop credit compare in the fabric port.
 
@@ -1645,7 +1708,8 @@ Ordering state
 The ordering table drives one bit per tracker.
 
 * ``wt_may_request``: no older live write to the same line and no unfinished
-  barrier ahead. A write asks for ownership only with this bit set.
+  barrier ahead. A write asks for ownership only with this bit set and a
+  pass from the read probe.
 * ``wt_may_commit``: the write is the oldest uncommitted write on the list it
   waits on (ID list without ID-based ordering, ID-and-tag list with it), or it
   is relaxed, and no barrier blocks it (``wt_barrier_blocked`` from the
@@ -1697,6 +1761,32 @@ means the write may commit now under every rule (including the registered
 chain successor and a parked write), releasable means granted and not
 holdable. A write is never both. ``wt_bdone`` carries the burst index and line
 result to the reorder unit.
+
+Read probe
+~~~~~~~~~~
+
+The write tracker sends one probe per cycle to the read tracker and gets its
+result three cycles later, in the order of the probes. The ordering table
+shows the read in its link stage to the read tracker.
+
+==========================  =============  ====================================
+Port                        From           Meaning
+==========================  =============  ====================================
+``wt_probe_valid``          write tracker  a probe, one cycle
+``wt_probe_index``          write tracker  the write tracker probed
+``wt_probe_line``           write tracker  its line
+``rt_probe_valid``          read tracker   the result of the probe of three
+                                           cycles before
+``rt_probe_index``          read tracker   the write tracker of that probe
+``rt_probe_blocked``        read tracker   a read of the line still waits for
+                                           its answer
+``rt_link_valid``           ordering       a read is in the link stage
+                            table
+``rt_link_line``            ordering       its line
+                            table
+``rt_link_may_issue``       ordering       no older write of its line is live
+                            table
+==========================  =============  ====================================
 
 Snoop engine
 ~~~~~~~~~~~~
@@ -1770,48 +1860,20 @@ Known limitations
 Reads behind younger writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A read can wait for a write accepted after it, which the interface
-specification forbids (sections Read ordering point and replay and Where
-requests meet). An ID reads line X, then writes line Y and then line X. The
-write of X asks for ownership while the read of X is still at the home. The
-home grants it and then holds the read by H4 until the bridge writes X back,
-and that write-back waits in stream order behind the write of Y. The read
-therefore completes only after the home answers the write of Y. When the
-write of X commits before the home answers the read, the read returns the
-bytes of that younger write (``top_younger_same_id_*`` and
-``top_younger_many_reads_*``). The ``top_read_younger_grant_*`` and ``top_hold_*`` tests and every
-``top_younger_*`` test but ``_write_rate`` and ``_reset`` fail on it, and
-``top_sweep_frontier_full`` failed on it once.
+A write asks for ownership only after the older reads of its line have their
+answers (see Read probe). Two cases can still leave a read at the home behind
+a younger granted write, which the home holds by H4 until the write-back, and
+that write-back can wait in stream order for other writes of its ID:
 
-A fix that keeps a write's ownership request back while an older read of its
-ID and line has no final data was built and taken out again before this
-release. To have the older reads reach the ordering table first, it let a
-write burst wait at the AW head for older read bursts of its ID. This
-deadlocked a store-and-forward master whose read burst has more lines than
-there are free read trackers (``top_periph_store_forward_*``). Without that
-wait, ``top_litmus_share_*`` and ``top_case_p6_*`` still failed with the
-hold. A posted write must never wait for a read at the AW head, so a rework
-has to hold the ownership request rather than the AW. A hold of the
-ownership request alone was tried next. It passed every test of this entry,
-but with it ``top_case_p6_*`` and
-``top_litmus_share_*`` failed, because they expect a write of the read's ID
-and line, accepted after the read, to take ownership before the read has
-its final data. Whether those two expectations or the hold are wrong by the
-specification, and whether the hold meets the clock, was not settled, so
-it was not taken in.
-
-A reading of the interface specification and the two tests, without the
-RTL, then found that both tests are right and that the specification itself
-cannot be met against every home its rules allow. The rules for writes let
-a later write of the read's ID ask for ownership at once, the table of
-requests that meet says that write delays no line of the read, H4 lets the
-home hold the read while the line is granted, and no rule stops a home from
-holding that grant until the read's R. The tried hold, for its part,
-deadlocks against a home that keeps one write's grant until another write's
-write-back (``top_case_p6``), which the rules also allow, because it holds
-relaxed writes too and waits for the read's ordering point. A fix therefore
-needs a decision in the specification, such as a home rule that a grant
-never waits for the bridge's write-backs of other lines, as well as RTL.
+* A replay of a read that a snoop marked is not waited for by a write that
+  passed its probe before the replay was sent. ``top_younger_replay_*`` and
+  ``top_younger_data_edge_*`` fail on this and are listed in
+  ``dv/known_issues.list``.
+* The probe sees only reads that have reached the ordering table. A read
+  burst hands over one line per cycle and a write never waits for a read at
+  the AW head, so a write accepted after the AR can be allocated and granted
+  before a later line of that burst reaches the table. We have no test of
+  this case.
 
 Timing aim
 ~~~~~~~~~~
@@ -1825,6 +1887,8 @@ the aim, on the path from the write tracker's device turn through its commit
 decision into the maintenance unit's go index. The figures of every unit,
 the cost of the kept unit boundaries, the area script of the whole full
 build and the ``iocb_copy_reg`` instances are given under Timing at 450 MHz.
+The read probe (see Read probe) came after these runs and has not been
+synthesized.
 
 The read tracker's worst path takes the device turn (``dev_go_index``)
 through an entry's request, the request picker and its encoder. A copy of
