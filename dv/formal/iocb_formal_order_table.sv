@@ -219,6 +219,9 @@ module iocb_formal_order_table #(
   wire [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
   wire rt_alloc_may_issue;
   wire rt_alloc_order_point;
+  wire rt_link_valid;
+  wire [LINE_ADDR_WIDTH-1:0] rt_link_line;
+  wire rt_link_may_issue;
   wire [WRITE_TRACKERS-1:0] wt_may_request;
   wire [WRITE_TRACKERS-1:0] wt_may_commit;
   wire [WRITE_TRACKERS-1:0] wt_chain_valid;
@@ -364,6 +367,9 @@ module iocb_formal_order_table #(
       .rt_alloc_tag(rt_alloc_tag),
       .rt_alloc_may_issue(rt_alloc_may_issue),
       .rt_alloc_order_point(rt_alloc_order_point),
+      .rt_link_valid(rt_link_valid),
+      .rt_link_line(rt_link_line),
+      .rt_link_may_issue(rt_link_may_issue),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),

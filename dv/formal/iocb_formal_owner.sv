@@ -25,6 +25,9 @@ module iocb_formal_owner #(
     wt_may_commit,
     wt_chain_valid,
     wt_chain_index_flat,
+    rt_probe_valid,
+    rt_probe_index,
+    rt_probe_blocked,
     dev_go_valid,
     dev_go_write,
     dev_go_index,
@@ -90,6 +93,9 @@ module iocb_formal_owner #(
   input wire [WRITE_TRACKERS-1:0] wt_may_commit;
   input wire [WRITE_TRACKERS-1:0] wt_chain_valid;
   input wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
+  input wire rt_probe_valid;
+  input wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
+  input wire rt_probe_blocked;
   input wire dev_go_valid;
   input wire dev_go_write;
   input wire [DEV_INDEX_WIDTH-1:0] dev_go_index;
@@ -147,6 +153,9 @@ module iocb_formal_owner #(
   // INTERNAL NETS
   wire wt_free_valid;
   wire [WT_INDEX_WIDTH-1:0] wt_free_index;
+  wire wt_probe_valid;
+  wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   wire snp_release_valid;
   wire [WT_INDEX_WIDTH-1:0] snp_release_index;
   wire snp_hold_valid;
@@ -270,6 +279,12 @@ module iocb_formal_owner #(
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
+      .wt_probe_valid(wt_probe_valid),
+      .wt_probe_index(wt_probe_index),
+      .wt_probe_line(wt_probe_line),
+      .rt_probe_valid(rt_probe_valid),
+      .rt_probe_index(rt_probe_index),
+      .rt_probe_blocked(rt_probe_blocked),
       .dev_go_valid(dev_go_valid),
       .dev_go_write(dev_go_write),
       .dev_go_index(dev_go_index),

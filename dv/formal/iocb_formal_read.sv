@@ -15,6 +15,12 @@ module iocb_formal_read #(
     rt_alloc_relaxed,
     rt_alloc_wt_index,
     rt_alloc_may_issue,
+    rt_link_valid,
+    rt_link_line,
+    rt_link_may_issue,
+    wt_probe_valid,
+    wt_probe_index,
+    wt_probe_line,
     rt_alloc_order_point,
     rt_may_issue,
     rt_order_point,
@@ -68,6 +74,12 @@ module iocb_formal_read #(
   input wire rt_alloc_relaxed;
   input wire [WT_INDEX_WIDTH-1:0] rt_alloc_wt_index;
   input wire rt_alloc_may_issue;
+  input wire rt_link_valid;
+  input wire [LINE_ADDR_WIDTH-1:0] rt_link_line;
+  input wire rt_link_may_issue;
+  input wire wt_probe_valid;
+  input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   input wire rt_alloc_order_point;
   input wire [READ_TRACKERS-1:0] rt_may_issue;
   input wire [READ_TRACKERS-1:0] rt_order_point;
@@ -148,6 +160,9 @@ module iocb_formal_read #(
   wire [IOCB_ATTR_WIDTH-1:0] m_rreq_attr;
   wire [IOCB_LINE_BYTES-1:0] m_rreq_mask;
   wire m_rreq_allow_retry;
+  wire rt_probe_valid;
+  wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
+  wire rt_probe_blocked;
   wire err_valid;
   wire [IOCB_ERR_TYPE_WIDTH-1:0] err_type;
   wire [LINE_ADDR_WIDTH-1:0] err_line;
@@ -233,7 +248,16 @@ module iocb_formal_read #(
       .err_id(err_id),
       .err_tag(err_tag),
       .rt_alloc_id(rt_alloc_id),
-      .rt_alloc_tag(rt_alloc_tag)
+      .rt_alloc_tag(rt_alloc_tag),
+      .rt_link_valid(rt_link_valid),
+      .rt_link_line(rt_link_line),
+      .rt_link_may_issue(rt_link_may_issue),
+      .wt_probe_valid(wt_probe_valid),
+      .wt_probe_index(wt_probe_index),
+      .wt_probe_line(wt_probe_line),
+      .rt_probe_valid(rt_probe_valid),
+      .rt_probe_index(rt_probe_index),
+      .rt_probe_blocked(rt_probe_blocked)
   );
 
 endmodule

@@ -105,6 +105,9 @@ module tb_order_table #(
   logic [IOCB_TAG_WIDTH-1:0] rt_alloc_tag;
   logic rt_alloc_may_issue;
   logic rt_alloc_order_point;
+  logic rt_link_valid;
+  logic [LINE_ADDR_WIDTH-1:0] rt_link_line;
+  logic rt_link_may_issue;
 
   // LINE REGISTER MODEL
   // The lines are offered from a register as the front end does, and the
@@ -227,6 +230,9 @@ module tb_order_table #(
       .rt_alloc_tag(rt_alloc_tag),
       .rt_alloc_may_issue(rt_alloc_may_issue),
       .rt_alloc_order_point(rt_alloc_order_point),
+      .rt_link_valid(rt_link_valid),
+      .rt_link_line(rt_link_line),
+      .rt_link_may_issue(rt_link_may_issue),
       .wt_line_flat(wt_line_flat),
       .wt_busy(wt_busy),
       .wt_retire_valid(wt_retire_valid),
