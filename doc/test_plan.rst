@@ -2080,7 +2080,7 @@ entries.
 
 The write progress task (``ownerprogress``) proves
 ``write_retired_in_time`` of ``iocb_owner_progress_checker``. A write
-tracker retires at most 49 cycles after the first cycle in which its line's
+tracker retires at most 60 cycles after the first cycle in which its line's
 data is in and the ordering table has set both ``wt_may_request`` and
 ``wt_may_commit`` for it, which the table does once every older write of its
 list and of its line has retired. Device writes and atomics are not
@@ -2102,6 +2102,9 @@ the rules below to the home model of the owner proof.
    * - ``m_wreq_ready`` while valid, ``m_wb_ready``, and at least 8 data
        credits in hand
      - 2
+   * - Read probe result after the probe leaves on ``wt_probe``, for every
+       probe, and the result is a pass while the write is counted
+     - 3
 
 The ordering table keeps ``wt_may_request`` and ``wt_may_commit`` of a live
 write set once they are set, and gives ``wt_may_request`` to no tracker
@@ -2110,21 +2113,23 @@ it. Snoops, ``m_snprsp_ready``, ``m_ack_ready`` and the chain inputs keep
 only the rules of the owner proof.
 
 A write that may commit is never released, so from the start of the count
-a tracker passes ASK, SENT, RETRIED, RESEND, SENT and GRANTED at most once
-each. The checker bounds each stage and states that the wait so far is at
-most the bounds of the stages passed plus the time in the current one, so
-the induction needs to reach only the longest stage, not the whole wait.
+a tracker passes ASK without a pass, ASK with a pass, SENT, RETRIED, RESEND,
+SENT and GRANTED at most once each. The checker bounds each stage and states
+that the wait so far is at most the bounds of the stages passed plus the
+time in the current one, so the induction needs to reach only the longest
+stage, not the whole wait.
 
 ===========================  ======  =====================================
 Stage                        Cycles  Assertion
 ===========================  ======  =====================================
-ASK or RESEND                7       ``write_request_in_time``
+ASK without a pass           11      ``write_probe_in_time``
+ASK with a pass, or RESEND   7       ``write_request_in_time``
 SENT                         11      ``write_answer_in_time``
 RETRIED                      3       ``write_regrant_in_time``
 GRANTED                      10      ``write_commit_in_time``
 ===========================  ======  =====================================
 
-The sum over the path ASK, SENT, RETRIED, RESEND, SENT, GRANTED is 49. The
+The sum over the path ASK, SENT, RETRIED, RESEND, SENT, GRANTED is 60. The
 home answers a request only after the write-back of the line's last owner
 has left (H4), so ``write_back_in_time`` bounds that write-back to 7 cycles
 after its retire, inside the SENT bound. With a request bound of 6 the base
@@ -2134,11 +2139,14 @@ of the stage sum failed at step 33. Its tracker was retried, waited seven
 cycles in RESEND behind the requests of the other three trackers and
 committed behind two held writes, so the real worst case is at least 29
 cycles and the stage sum is not tight. The proof runs k-induction at depth
-15. Its helpers state that no tracker is in
-a device or atomic state, that a counted tracker is in one of the six stages
-and has left ASK once retried, and that the start order queue of the
-write-back path holds one entry per queued write-back with its reserved bit
-and agrees with its pointers (``iocb_owner_progress_helpers``).
+15. Its helpers state that no tracker is in a device or atomic state, that a
+counted tracker is in one of the six states from ASK to GRANTED and has left
+ASK once retried, and that the start order queue of the write-back path
+holds one entry per queued write-back with its reserved bit and agrees with
+its pointers (``iocb_owner_progress_helpers``). A further helper states that
+a write has a probe in flight exactly while the probe is in the probe
+register, in the environment or in the result copy, and never together with
+a pass (``iocb_owner_probe_helpers``).
 
 Neither progress property is bound in the Verilator tests. The testbench's
 home model answers after 20 to 40 cycles (up to 180 in the target tests),
@@ -2221,7 +2229,7 @@ assumptions of the port proof encode H1 and H9 only.
   result comes only for an ATOMIC message that has left, once. No
   assumption restricts the order or timing of grants, retries, snoops,
   commits (``wt_may_commit`` and the chain inputs are free) or the port's
-  ready signals.
+  ready signals. The read probe results (``rt_probe_*``) are free too.
 * Read tracker proof (``iocb_read_home_env``). The ordering table allocates
   only the head of the read free list, with ``rt_alloc_index`` equal to
   ``rt_free_index`` (Allocation in the architecture notes). The reorder unit
@@ -2240,7 +2248,8 @@ assumptions of the port proof encode H1 and H9 only.
   bits (``rt_alloc_may_issue``, ``rt_alloc_order_point``, ``rt_may_issue``,
   ``rt_order_point``),
   snoop marks, commits, device turns, timeout ticks, the B handshake of an
-  atomic and the ready signals are free.
+  atomic, the ready signals, the write probes and the link stage read
+  (``wt_probe_*``, ``rt_link_*``) are free.
 
 * Progress tasks. The timely environments and the rules of the ordering
   table listed under Progress, in ``dv/formal/iocb_formal_read_progress.sv``

@@ -10,6 +10,7 @@ module iocb_owner_timely_env #(
     parameter ANSWER_BOUND = 3,  // grant or RETRY after the request leaves, line free
     parameter GRANT_BOUND = 2,  // credit grant after RETRY
     parameter READY_BOUND = 2,  // m_wreq_ready, m_wb_ready and data credits
+    parameter PROBE_BOUND = 3,  // read probe result after the probe leaves
     parameter WB_CREDITS = 8  // data credits that cover every claim of the write-back queues
 ) (
     clk,
@@ -35,6 +36,12 @@ module iocb_owner_timely_env #(
     s_wdat_index,
     s_wregrant_valid,
     s_wregrant_index,
+    wt_probe_valid,
+    wt_probe_index,
+    rt_probe_valid,
+    rt_probe_index,
+    rt_probe_blocked,
+    probe_outstanding,
     filling,
     asked,
     retried,
@@ -71,6 +78,12 @@ module iocb_owner_timely_env #(
   input logic [WT_INDEX_WIDTH-1:0] s_wdat_index;
   input logic s_wregrant_valid;
   input logic [WT_INDEX_WIDTH-1:0] s_wregrant_index;
+  input logic wt_probe_valid;
+  input logic [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  input logic rt_probe_valid;
+  input logic [WT_INDEX_WIDTH-1:0] rt_probe_index;
+  input logic rt_probe_blocked;
+  output logic [WRITE_TRACKERS-1:0] probe_outstanding;  // left on wt_probe, no result yet
   input logic [WRITE_TRACKERS-1:0] filling;
   input logic [WRITE_TRACKERS-1:0] asked;
   input logic [WRITE_TRACKERS-1:0] retried;
@@ -121,6 +134,10 @@ module iocb_owner_timely_env #(
       logic [WRITE_TRACKERS-1:0] line_taken;  // another tracker of the line holds or asks for it
       logic [WAIT_WIDTH-1:0] answer_wait;
       logic [WAIT_WIDTH-1:0] grant_wait;
+      logic probe_here;
+      logic probe_answer_here;
+      logic probe_outstanding_reg;
+      logic [WAIT_WIDTH-1:0] probe_wait;
       logic going_reg;
       logic request_kept;
       logic commit_kept;
@@ -129,6 +146,9 @@ module iocb_owner_timely_env #(
       assign answer_here = (s_wrsp_valid && s_wrsp_index == INDEX) ||
           (s_wdat_valid && s_wdat_index == INDEX);
       assign going[tracker] = going_reg;
+      assign probe_here = wt_probe_valid && wt_probe_index == INDEX;
+      assign probe_answer_here = rt_probe_valid && rt_probe_index == INDEX;
+      assign probe_outstanding[tracker] = probe_outstanding_reg;
 
       for (other = 0; other < WRITE_TRACKERS; other = other + 1) begin : g_other
         if (other == tracker) begin : g_self
@@ -157,7 +177,11 @@ module iocb_owner_timely_env #(
           commit_kept <= 1'b0;
           answer_wait <= '0;
           grant_wait <= '0;
+          probe_outstanding_reg <= 1'b0;
+          probe_wait <= '0;
         end else begin
+          probe_outstanding_reg <= probe_here || (probe_outstanding_reg && !probe_answer_here);
+          probe_wait <= step(probe_outstanding_reg && !probe_answer_here, probe_wait);
           going_reg <= !retire_here && !(wt_alloc_valid && wt_alloc_index == INDEX) &&
               (going_reg || (wt_busy[tracker] && !filling[tracker] &&
                              wt_may_request[tracker] && wt_may_commit[tracker]));
@@ -180,6 +204,17 @@ module iocb_owner_timely_env #(
       assume property (@(posedge clk) !(commit_kept && !wt_may_commit[tracker]));
       going_bits_kept :
       assume property (@(posedge clk) !(going_reg && !(wt_may_request[tracker] && wt_may_commit[tracker])));
+
+      // READ PROBE
+      // Every probe is answered once, within PROBE_BOUND cycles, and a
+      // write that is going has no older read of its line left to wait for.
+      probe_answer_probed :
+      assume property (@(posedge clk) !(probe_answer_here && !probe_outstanding_reg));
+      probe_in_time :
+      assume property (@(posedge clk)
+          !(probe_outstanding_reg && probe_wait >= PROBE_BOUND - 1 && !probe_answer_here));
+      probe_pass_when_going :
+      assume property (@(posedge clk) !(probe_answer_here && going_reg && rt_probe_blocked));
 
       // FABRIC ANSWERS
       // The home holds a request while another tracker owns the line (H4),
@@ -205,16 +240,19 @@ endmodule
 // passed plus the time in the current one.
 module iocb_owner_progress_checker #(
     parameter WRITE_TRACKERS = 4,
-    parameter REQUEST_BOUND = 7,  // ASK or RESEND until the request is in the register
+    parameter PROBE_BOUND = 11,  // ASK without a pass until the pass
+    parameter REQUEST_BOUND = 7,  // ASK with a pass, or RESEND, until the request is in the register
     parameter SENT_BOUND = 11,  // SENT until the answer is taken
     parameter RETRIED_BOUND = 3,  // RETRIED until the credit grant is taken
     parameter COMMIT_BOUND = 10,  // GRANTED until the commit
     parameter WRITE_BACK_BOUND = 7,  // retire until the write-back of a held line leaves
-    parameter RETIRE_BOUND = 2 * REQUEST_BOUND + 2 * SENT_BOUND + RETRIED_BOUND + COMMIT_BOUND
+    parameter RETIRE_BOUND = PROBE_BOUND + 2 * REQUEST_BOUND + 2 * SENT_BOUND + RETRIED_BOUND +
+        COMMIT_BOUND
 ) (
     clk,
     rst_n,
     state_flat,
+    pass,
     device,
     atomic,
     wt_busy,
@@ -234,6 +272,7 @@ module iocb_owner_progress_checker #(
   input logic clk;
   input logic rst_n;
   input logic [WRITE_TRACKERS*STATE_WIDTH-1:0] state_flat;
+  input logic [WRITE_TRACKERS-1:0] pass;  // from the read probe
   input logic [WRITE_TRACKERS-1:0] device;
   input logic [WRITE_TRACKERS-1:0] atomic;  // nonzero atomic opcode
   input logic [WRITE_TRACKERS-1:0] wt_busy;
@@ -246,6 +285,7 @@ module iocb_owner_progress_checker #(
       logic [STATE_WIDTH-1:0] state;
       logic [STATE_WIDTH-1:0] state_prev;
       logic going_prev;
+      logic pass_prev;
       logic retried_seen;
       logic [WAIT_WIDTH-1:0] waited;
       logic [WAIT_WIDTH-1:0] stage_reg;
@@ -254,14 +294,18 @@ module iocb_owner_progress_checker #(
       logic [WAIT_WIDTH-1:0] held_after_retire;
 
       assign state = state_flat[tracker*STATE_WIDTH+:STATE_WIDTH];
-      assign stage = (going_prev && state == state_prev) ? stage_reg + 1'b1 : 1'b1;
+      assign stage = (going_prev && state == state_prev && pass[tracker] == pass_prev) ?
+          stage_reg + 1'b1 : 1'b1;
 
       always_comb begin
         case (state)
-          STATE_SENT: passed = retried_seen ? 2 * REQUEST_BOUND + SENT_BOUND + RETRIED_BOUND : REQUEST_BOUND;
-          STATE_RETRIED: passed = REQUEST_BOUND + SENT_BOUND;
-          STATE_RESEND: passed = REQUEST_BOUND + SENT_BOUND + RETRIED_BOUND;
-          STATE_GRANTED: passed = 2 * REQUEST_BOUND + 2 * SENT_BOUND + RETRIED_BOUND;
+          STATE_ASK: passed = pass[tracker] ? PROBE_BOUND : '0;
+          STATE_SENT:
+          passed = retried_seen ? PROBE_BOUND + 2 * REQUEST_BOUND + SENT_BOUND + RETRIED_BOUND :
+              PROBE_BOUND + REQUEST_BOUND;
+          STATE_RETRIED: passed = PROBE_BOUND + REQUEST_BOUND + SENT_BOUND;
+          STATE_RESEND: passed = PROBE_BOUND + REQUEST_BOUND + SENT_BOUND + RETRIED_BOUND;
+          STATE_GRANTED: passed = PROBE_BOUND + 2 * REQUEST_BOUND + 2 * SENT_BOUND + RETRIED_BOUND;
           default: passed = '0;
         endcase
       end
@@ -278,6 +322,7 @@ module iocb_owner_progress_checker #(
         if (!rst_n) begin
           state_prev <= '0;
           going_prev <= 1'b0;
+          pass_prev <= 1'b0;
           retried_seen <= 1'b0;
           stage_reg <= '0;
           held_after_retire <= '0;
@@ -286,6 +331,7 @@ module iocb_owner_progress_checker #(
               (held_after_retire > WRITE_BACK_BOUND) ? held_after_retire : held_after_retire + 1'b1;
           state_prev <= state;
           going_prev <= going[tracker];
+          pass_prev <= pass[tracker];
           retried_seen <= going[tracker] && (retried_seen || state == STATE_RETRIED);
           stage_reg <= (stage > RETIRE_BOUND) ? RETIRE_BOUND + 1 : stage;
         end
@@ -295,9 +341,13 @@ module iocb_owner_progress_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) !(going[tracker] && waited > RETIRE_BOUND));
 
       // STAGES
+      write_probe_in_time :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(going[tracker] && state == STATE_ASK && !pass[tracker] && stage > PROBE_BOUND));
       write_request_in_time :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(going[tracker] && (state == STATE_ASK || state == STATE_RESEND) && stage > REQUEST_BOUND));
+          !(going[tracker] && ((state == STATE_ASK && pass[tracker]) || state == STATE_RESEND) &&
+            stage > REQUEST_BOUND));
       write_answer_in_time :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(going[tracker] && state == STATE_SENT && stage > SENT_BOUND));
@@ -389,5 +439,55 @@ module iocb_owner_progress_helpers #(
       reserved_count <= 3 && reserved_read_pointer < 3 && reserved_write_pointer < 3 &&
       reserved_write_pointer == (reserved_read_pointer + reserved_count) % 3 &&
       reserved_flags[1] == (reserved_count != 0));
+
+endmodule
+
+// READ PROBE
+// Induction helper of the progress proof. A write has a probe in flight
+// exactly while its probe is in one stage of the loop through the timely
+// environment: the probe register, the environment, or the result copy.
+module iocb_owner_probe_helpers #(
+    parameter WRITE_TRACKERS = 4
+) (
+    clk,
+    rst_n,
+    probing,
+    pass,
+    wt_probe_valid,
+    wt_probe_index,
+    probe_outstanding,
+    result_valid,
+    result_lane
+);
+
+  localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
+
+  input logic clk;
+  input logic rst_n;
+  input logic [WRITE_TRACKERS-1:0] probing;
+  input logic [WRITE_TRACKERS-1:0] pass;
+  input logic wt_probe_valid;
+  input logic [WT_INDEX_WIDTH-1:0] wt_probe_index;
+  input logic [WRITE_TRACKERS-1:0] probe_outstanding;
+  input logic result_valid;
+  input logic [WT_INDEX_WIDTH-1:0] result_lane;
+
+  genvar tracker;
+  generate
+    for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_tracker
+      localparam [WT_INDEX_WIDTH-1:0] INDEX = tracker;
+      logic in_register;
+      logic in_result;
+
+      assign in_register = wt_probe_valid && wt_probe_index == INDEX;
+      assign in_result = result_valid && result_lane == INDEX;
+
+      probe_in_one_stage :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          probing[tracker] == (in_register || probe_outstanding[tracker] || in_result) &&
+          !(in_register && probe_outstanding[tracker]) && !(in_register && in_result) &&
+          !(probe_outstanding[tracker] && in_result) && !(pass[tracker] && probing[tracker]));
+    end
+  endgenerate
 
 endmodule

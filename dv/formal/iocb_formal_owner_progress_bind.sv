@@ -25,6 +25,12 @@ bind iocb_formal_owner iocb_owner_timely_env #(
     .s_wdat_index(s_wdat_index),
     .s_wregrant_valid(s_wregrant_valid),
     .s_wregrant_index(s_wregrant_index),
+    .wt_probe_valid(wt_probe_valid),
+    .wt_probe_index(wt_probe_index),
+    .rt_probe_valid(rt_probe_valid),
+    .rt_probe_index(rt_probe_index),
+    .rt_probe_blocked(rt_probe_blocked),
+    .probe_outstanding(),
     .filling({
       u_owner_home_env.g_tracker[3].filling,
       u_owner_home_env.g_tracker[2].filling,
@@ -62,6 +68,12 @@ bind iocb_formal_owner iocb_owner_progress_checker #(
       u_write_tracker.g_tracker[2].u_entry.state_reg,
       u_write_tracker.g_tracker[1].u_entry.state_reg,
       u_write_tracker.g_tracker[0].u_entry.state_reg
+    }),
+    .pass({
+      u_write_tracker.g_tracker[3].u_entry.pass_reg,
+      u_write_tracker.g_tracker[2].u_entry.pass_reg,
+      u_write_tracker.g_tracker[1].u_entry.pass_reg,
+      u_write_tracker.g_tracker[0].u_entry.pass_reg
     }),
     .device({
       u_write_tracker.g_tracker[3].u_entry.device_reg,
@@ -111,4 +123,28 @@ bind iocb_formal_owner iocb_owner_progress_helpers u_owner_progress_helpers (
       u_write_tracker.u_writeback.u_reserved_queue.m_valid_reg,
       u_write_tracker.u_writeback.u_reserved_queue.s_ready_reg
     })
+);
+
+bind iocb_formal_owner iocb_owner_probe_helpers #(
+    .WRITE_TRACKERS(WRITE_TRACKERS)
+) u_owner_progress_helpers_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .probing({
+      u_write_tracker.g_tracker[3].u_entry.probing_reg,
+      u_write_tracker.g_tracker[2].u_entry.probing_reg,
+      u_write_tracker.g_tracker[1].u_entry.probing_reg,
+      u_write_tracker.g_tracker[0].u_entry.probing_reg
+    }),
+    .pass({
+      u_write_tracker.g_tracker[3].u_entry.pass_reg,
+      u_write_tracker.g_tracker[2].u_entry.pass_reg,
+      u_write_tracker.g_tracker[1].u_entry.pass_reg,
+      u_write_tracker.g_tracker[0].u_entry.pass_reg
+    }),
+    .wt_probe_valid(wt_probe_valid),
+    .wt_probe_index(wt_probe_index),
+    .probe_outstanding(u_owner_timely_env.probe_outstanding),
+    .result_valid(u_write_tracker.u_probe.group_valid_reg[0]),
+    .result_lane(u_write_tracker.u_probe.group_lane_reg)
 );
