@@ -136,7 +136,7 @@ module iocb_write_tracker_probe #(
   // ENTRY SELECTS
   genvar tracker;
   generate
-    for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_select
+    for (tracker = 0; tracker < WRITE_TRACKERS; tracker = tracker + 1) begin : g_entry
       localparam integer GROUP = tracker / RESULT_LANES;
       localparam integer LANE_NUMBER = tracker % RESULT_LANES;
       localparam [LANE_WIDTH-1:0] LANE = LANE_NUMBER[LANE_WIDTH-1:0];
