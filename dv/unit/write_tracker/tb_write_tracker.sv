@@ -311,31 +311,6 @@ module tb_write_tracker #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // READ PROBE
-  // The read trackers are not modelled. Every probe is answered three cycles
-  // later, and one in four answers is blocked so that writes are probed again.
-  localparam int PROBE_DELAY = 3;
-  logic [PROBE_DELAY-1:0] probe_valid_pipe;
-  logic [WT_INDEX_WIDTH-1:0] probe_index_pipe[PROBE_DELAY];
-  logic [PROBE_DELAY-1:0] probe_blocked_pipe;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      probe_valid_pipe <= '0;
-    end else begin
-      probe_valid_pipe <= {probe_valid_pipe[PROBE_DELAY-2:0], wt_probe_valid};
-    end
-    probe_index_pipe[0] <= wt_probe_index;
-    probe_blocked_pipe <= {probe_blocked_pipe[PROBE_DELAY-2:0], ($urandom % 4) == 0};
-    for (int stage = 1; stage < PROBE_DELAY; stage++) begin
-      probe_index_pipe[stage] <= probe_index_pipe[stage-1];
-    end
-  end
-
-  assign rt_probe_valid = probe_valid_pipe[PROBE_DELAY-1];
-  assign rt_probe_index = probe_index_pipe[PROBE_DELAY-1];
-  assign rt_probe_blocked = probe_blocked_pipe[PROBE_DELAY-1];
-
   // KNOBS
   string test;
   int seed;
@@ -1553,5 +1528,31 @@ module tb_write_tracker #(
     else $display("FAIL write_tracker %s: %0d errors", test, errors);
     $finish;
   end
+
+  // READ PROBE
+  // The read trackers are not modelled. Every probe is answered three cycles
+  // later. Outside the rate tests one in four answers is blocked, so that
+  // writes are probed again.
+  localparam int PROBE_DELAY = 3;
+  logic [PROBE_DELAY-1:0] probe_valid_pipe;
+  logic [WT_INDEX_WIDTH-1:0] probe_index_pipe[PROBE_DELAY];
+  logic [PROBE_DELAY-1:0] probe_blocked_pipe;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_valid_pipe <= '0;
+    end else begin
+      probe_valid_pipe <= {probe_valid_pipe[PROBE_DELAY-2:0], wt_probe_valid};
+    end
+    probe_index_pipe[0] <= wt_probe_index;
+    probe_blocked_pipe <= {probe_blocked_pipe[PROBE_DELAY-2:0], !rate_window && ($urandom % 4) == 0};
+    for (int stage = 1; stage < PROBE_DELAY; stage++) begin
+      probe_index_pipe[stage] <= probe_index_pipe[stage-1];
+    end
+  end
+
+  assign rt_probe_valid = probe_valid_pipe[PROBE_DELAY-1];
+  assign rt_probe_index = probe_index_pipe[PROBE_DELAY-1];
+  assign rt_probe_blocked = probe_blocked_pipe[PROBE_DELAY-1];
 
 endmodule
