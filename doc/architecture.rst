@@ -498,9 +498,9 @@ pass does not hold the write.
 
 No read allocated before the write escapes the compare. The write is taken in
 T and has ``wt_may_request`` from T + 2 at the earliest, so p0 >= T + 2. A
-read taken in T or earlier is in the link stage from T + 1 until its
-``rt_alloc`` in cycle a, and its entry can be compared from a + 2, so at
-p2 the read is in one of three places:
+read taken in T or earlier is in the link stage from the cycle after it was
+taken until its ``rt_alloc`` in cycle a, and its entry can be compared from
+a + 2, so at p2 the read is in one of three places:
 
 * a <= p0, and the entry is compared itself with ``rt_may_issue``, which
   shows from a + 2,
@@ -513,7 +513,7 @@ The may-issue bits are current at the compare. An older write of the line
 that retires in cycle c gives the probing write ``wt_may_request`` from
 c + 2, so p0 >= c + 2. The link stage steps past that write in c + 2 and the
 read entries show it in ``rt_may_issue`` from c + 3, one cycle after the
-write tracker, which is still before p1 and p2. A read that is younger than
+write tracker and no later than p1. A read that is younger than
 the write points at it or at a younger write of the line in every one of
 these places, so it never blocks the write.
 
