@@ -1,11 +1,14 @@
 [tasks]
-owner
+owner owner_files
+owner_bmc owner_files
 progress progress_files
 progress_bmc progress_files
 
 [options]
 owner: mode prove
 owner: depth 12
+owner_bmc: mode bmc
+owner_bmc: depth 18
 progress: mode prove
 progress: depth 15
 progress_bmc: mode bmc
@@ -16,7 +19,7 @@ timeout 600
 smtbmc yices
 
 [script]
-owner: read_slang -I . --top iocb_formal_owner iocb_formal_owner.sv iocb_formal_env.sv iocb_formal_owner_bind.sv iocb_write_tracker.v iocb_write_tracker_ack.v iocb_write_tracker_commit.v iocb_write_tracker_entry.v iocb_write_tracker_report.v iocb_write_tracker_request.v iocb_write_tracker_probe.v iocb_write_tracker_select.v iocb_write_tracker_writeback.v iocb_snoop_engine.v iocb_fifo.v iocb_free_list.v iocb_onehot_encoder.v iocb_popcount.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_ownership_checker.sv iocb_formal_helpers.sv
+owner_files: read_slang -I . --top iocb_formal_owner iocb_formal_owner.sv iocb_formal_env.sv iocb_formal_owner_bind.sv iocb_write_tracker.v iocb_write_tracker_ack.v iocb_write_tracker_commit.v iocb_write_tracker_entry.v iocb_write_tracker_report.v iocb_write_tracker_request.v iocb_write_tracker_probe.v iocb_write_tracker_select.v iocb_write_tracker_writeback.v iocb_snoop_engine.v iocb_fifo.v iocb_free_list.v iocb_onehot_encoder.v iocb_popcount.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_ownership_checker.sv iocb_formal_helpers.sv
 progress_files: read_slang -I . --top iocb_formal_owner iocb_formal_owner.sv iocb_formal_env.sv iocb_formal_owner_bind.sv iocb_write_tracker.v iocb_write_tracker_ack.v iocb_write_tracker_commit.v iocb_write_tracker_entry.v iocb_write_tracker_report.v iocb_write_tracker_request.v iocb_write_tracker_probe.v iocb_write_tracker_select.v iocb_write_tracker_writeback.v iocb_snoop_engine.v iocb_fifo.v iocb_free_list.v iocb_onehot_encoder.v iocb_popcount.v iocb_priority_picker.v iocb_rr_picker.v iocb_ram_1r1w.v iocb_copy_reg.v iocb_ownership_checker.sv iocb_formal_helpers.sv iocb_formal_owner_progress.sv iocb_formal_owner_progress_bind.sv
 prep -top iocb_formal_owner
 # Line data is never read by a property, so the RAM and queue bits that carry
