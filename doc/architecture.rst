@@ -451,9 +451,11 @@ with the registered pick among its requests and once without it, and
 looked up for the held write, the registered successor and the pick before
 the decision in the same way.
 
-Measured in the unit testbench, the commit rate is 1.00 per cycle with grants
-returned youngest first at every build, for full lines, partial lines,
-non-coherent and no-snoop writes.
+Measured in the unit testbench with grants returned youngest first, the
+commit rate is 1.00 per cycle at the small build for full lines, partial
+lines, non-coherent and no-snoop writes. The mid build commits 16 lines in
+17 cycles (0.94) and the full build 128 lines in 129 cycles (0.99), for full
+and partial lines, because one cycle of each batch passes without a commit.
 
 Read probe
 ~~~~~~~~~~

@@ -1915,10 +1915,12 @@ hold the line again before a new grant.
 
 The proof runs k-induction at depth 12. The induction step closes from
 depth 4 on, but the base case must reach a fault, and the planted faults of
-this proof fail at steps 4 to 11, most of them after a grant and a commit.
+this proof fail at steps 4 to 13, most of them after a grant and a commit.
 A tracker acts on a fabric answer one cycle after the port, because the
-write tracker registers the answers per group of trackers, so F16 and F20
-fail at step 11, one step inside the depth. The induction rests on
+write tracker registers the answers per group of trackers, and it asks for
+ownership only after its read probe has passed. F19 therefore fails at
+step 12 and F16 at step 13, outside the depth, and both are run in the
+bounded task ``owner_bmc`` of depth 18. The induction rests on
 helper assertions (``iocb_owner_state_checker`` in the helper file) that tie
 the checker and the home model to the tracker states. The home model's
 records match the tracker states (a request at the home, a retried request,
@@ -2468,6 +2470,14 @@ order proof's induction step took 351 to 594 s with yices and ran past
 runs on bitwuzla with a 30-minute time-out.
 Before the port, the depth-12 run on the previous table was stopped after
 step 7 had run for 9 minutes, so we expect it to take hours.
+
+With the read probe, ``make formal-proof-<name>`` passed owner (68 s,
+unbounded), ownerprogress (305 s, unbounded), read (5 s, unbounded),
+readprogress (80 s, unbounded) and readorder (140 s, depth 8), each run
+alone or two at a time beside other jobs. ``make formal-fault-<id>`` caught
+F16 to F21 in 46 s to 70 s (F16 and F19 in ``owner_bmc``), F30 to F34 in 4 s
+to 6 s, F50 in 47 s and F51 in 67 s, each by the assertions named in its
+row.
 
 We also ran ``top_smoke_small``, ``top_random_small``, ``top_random_mid``,
 ``top_read_order_small``, ``order_table_directed_small``,
