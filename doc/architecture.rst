@@ -453,9 +453,9 @@ the decision in the same way.
 
 Measured in the unit testbench with grants returned youngest first, the
 commit rate is 1.00 per cycle at the small build for full lines, partial
-lines, non-coherent and no-snoop writes. The mid build commits 16 lines in
-17 cycles (0.94) and the full build 128 lines in 129 cycles (0.99), for full
-and partial lines, because one cycle of each batch passes without a commit.
+lines, non-coherent and no-snoop writes. The mid build commits a batch of 16
+full or partial lines in 17 cycles (0.94), and the full build 128 full lines
+in 129 cycles (0.99), so one cycle of each batch passes without a commit.
 
 Read probe
 ~~~~~~~~~~

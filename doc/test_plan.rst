@@ -2476,8 +2476,8 @@ unbounded), ownerprogress (305 s, unbounded), read (5 s, unbounded),
 readprogress (80 s, unbounded) and readorder (140 s, depth 8), each run
 alone or two at a time beside other jobs. ``make formal-fault-<id>`` caught
 F16 to F21 in 46 s to 70 s (F16 and F19 in ``owner_bmc``), F30 to F34 in 4 s
-to 6 s, F50 in 47 s and F51 in 67 s, each by the assertions named in its
-row.
+to 6 s, F44 in 135 s, F45 in 9 s, F50 in 47 s and F51 in 67 s, each by the
+assertions named in its row.
 
 We also ran ``top_smoke_small``, ``top_random_small``, ``top_random_mid``,
 ``top_read_order_small``, ``order_table_directed_small``,
