@@ -1863,9 +1863,10 @@ Reads behind younger writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write asks for ownership only after the older reads of its line have their
-answers (see Read probe). Two cases can still leave a read at the home behind
-a younger granted write, which the home holds by H4 until the write-back, and
-that write-back can wait in stream order for other writes of its ID:
+answers (see Read probe). Three cases can still leave a read at the home
+behind a younger granted write, which the home holds by H4 until the
+write-back, and that write-back can wait in stream order for other writes of
+its ID:
 
 * A replay of a read that a snoop marked is not waited for by a write that
   passed its probe before the replay was sent. ``top_younger_replay_*`` and
@@ -1876,6 +1877,12 @@ that write-back can wait in stream order for other writes of its ID:
   the AW head, so a write accepted after the AR can be allocated and granted
   before a later line of that burst reaches the table. We have no test of
   this case.
+* A device read that has timed out holds no write of its line, but it keeps
+  the device turn until its answer arrives. If the write of its line is
+  granted before that answer, the home can hold the read (H4) until the
+  write-back, and a device write ahead of that write-back in stream order
+  waits for the turn, so the three never complete. This needs a home slower
+  than the read timeout, and we have no test of it.
 
 Timing aim
 ~~~~~~~~~~
