@@ -2037,10 +2037,12 @@ hold the line again before a new grant.
 
 The proof runs k-induction at depth 12. The induction step closes from
 depth 4 on, but the base case must reach a fault, and the planted faults of
-this proof fail at steps 4 to 11, most of them after a grant and a commit.
+this proof fail at steps 4 to 13, most of them after a grant and a commit.
 A tracker acts on a fabric answer one cycle after the port, because the
-write tracker registers the answers per group of trackers, so F16 and F20
-fail at step 11, one step inside the depth. The induction rests on
+write tracker registers the answers per group of trackers, and it asks for
+ownership only after its read probe has passed. F19 therefore fails at
+step 12 and F16 at step 13, outside the depth, and both are run in the
+bounded task ``owner_bmc`` of depth 18. The induction rests on
 helper assertions (``iocb_owner_state_checker`` in the helper file) that tie
 the checker and the home model to the tracker states. The home model's
 records match the tracker states (a request at the home, a retried request,
@@ -2204,7 +2206,7 @@ entries.
 
 The write progress task (``ownerprogress``) proves
 ``write_retired_in_time`` of ``iocb_owner_progress_checker``. A write
-tracker retires at most 49 cycles after the first cycle in which its line's
+tracker retires at most 60 cycles after the first cycle in which its line's
 data is in and the ordering table has set both ``wt_may_request`` and
 ``wt_may_commit`` for it, which the table does once every older write of its
 list and of its line has retired. Device writes and atomics are not
@@ -2226,6 +2228,9 @@ the rules below to the home model of the owner proof.
    * - ``m_wreq_ready`` while valid, ``m_wb_ready``, and at least 8 data
        credits in hand
      - 2
+   * - Read probe result after the probe leaves on ``wt_probe``, for every
+       probe, and the result is a pass while the write is counted
+     - 3
 
 The ordering table keeps ``wt_may_request`` and ``wt_may_commit`` of a live
 write set once they are set, and gives ``wt_may_request`` to no tracker
@@ -2234,21 +2239,23 @@ it. Snoops, ``m_snprsp_ready``, ``m_ack_ready`` and the chain inputs keep
 only the rules of the owner proof.
 
 A write that may commit is never released, so from the start of the count
-a tracker passes ASK, SENT, RETRIED, RESEND, SENT and GRANTED at most once
-each. The checker bounds each stage and states that the wait so far is at
-most the bounds of the stages passed plus the time in the current one, so
-the induction needs to reach only the longest stage, not the whole wait.
+a tracker passes ASK without a pass, ASK with a pass, SENT, RETRIED, RESEND,
+SENT and GRANTED at most once each. The checker bounds each stage and states
+that the wait so far is at most the bounds of the stages passed plus the
+time in the current one, so the induction needs to reach only the longest
+stage, not the whole wait.
 
 ===========================  ======  =====================================
 Stage                        Cycles  Assertion
 ===========================  ======  =====================================
-ASK or RESEND                7       ``write_request_in_time``
+ASK without a pass           11      ``write_probe_in_time``
+ASK with a pass, or RESEND   7       ``write_request_in_time``
 SENT                         11      ``write_answer_in_time``
 RETRIED                      3       ``write_regrant_in_time``
 GRANTED                      10      ``write_commit_in_time``
 ===========================  ======  =====================================
 
-The sum over the path ASK, SENT, RETRIED, RESEND, SENT, GRANTED is 49. The
+The sum over the path ASK, SENT, RETRIED, RESEND, SENT, GRANTED is 60. The
 home answers a request only after the write-back of the line's last owner
 has left (H4), so ``write_back_in_time`` bounds that write-back to 7 cycles
 after its retire, inside the SENT bound. With a request bound of 6 the base
@@ -2258,11 +2265,14 @@ of the stage sum failed at step 33. Its tracker was retried, waited seven
 cycles in RESEND behind the requests of the other three trackers and
 committed behind two held writes, so the real worst case is at least 29
 cycles and the stage sum is not tight. The proof runs k-induction at depth
-15. Its helpers state that no tracker is in
-a device or atomic state, that a counted tracker is in one of the six stages
-and has left ASK once retried, and that the start order queue of the
-write-back path holds one entry per queued write-back with its reserved bit
-and agrees with its pointers (``iocb_owner_progress_helpers``).
+15. Its helpers state that no tracker is in a device or atomic state, that a
+counted tracker is in one of the six states from ASK to GRANTED and has left
+ASK once retried, and that the start order queue of the write-back path
+holds one entry per queued write-back with its reserved bit and agrees with
+its pointers (``iocb_owner_progress_helpers``). A further helper states that
+a write has a probe in flight exactly while the probe is in the probe
+register, in the environment or in the result copy, and never together with
+a pass (``iocb_owner_probe_helpers``).
 
 Neither progress property is bound in the Verilator tests. The testbench's
 home model answers after 20 to 40 cycles (up to 180 in the target tests),
@@ -2345,7 +2355,7 @@ assumptions of the port proof encode H1 and H9 only.
   result comes only for an ATOMIC message that has left, once. No
   assumption restricts the order or timing of grants, retries, snoops,
   commits (``wt_may_commit`` and the chain inputs are free) or the port's
-  ready signals.
+  ready signals. The read probe results (``rt_probe_*``) are free too.
 * Read tracker proof (``iocb_read_home_env``). The ordering table allocates
   only the head of the read free list, with ``rt_alloc_index`` equal to
   ``rt_free_index`` (Allocation in the architecture notes). The reorder unit
@@ -2364,9 +2374,10 @@ assumptions of the port proof encode H1 and H9 only.
   bits (``rt_alloc_may_issue``, ``rt_alloc_order_point``, ``rt_may_issue``,
   ``rt_order_point``),
   snoop marks, commits, device turns, timeout ticks, the B handshake of an
-  atomic and the ready signals are free, except that ``m_rreq_spare`` comes
-  only with ``m_rreq_ready`` and keeps ``m_rreq_ready`` high in the next
-  cycle, as two credits in hand do.
+  atomic, the ready signals, the write probes and the link stage read
+  (``wt_probe_*``, ``rt_link_*``) are free, except that ``m_rreq_spare``
+  comes only with ``m_rreq_ready`` and keeps ``m_rreq_ready`` high in the
+  next cycle, as two credits in hand do.
 
 * Progress tasks. The timely environments and the rules of the ordering
   table listed under Progress, in ``dv/formal/iocb_formal_read_progress.sv``
@@ -2585,6 +2596,14 @@ order proof's induction step took 351 to 594 s with yices and ran past
 runs on bitwuzla with a 30-minute time-out.
 Before the port, the depth-12 run on the previous table was stopped after
 step 7 had run for 9 minutes, so we expect it to take hours.
+
+With the read probe, ``make formal-proof-<name>`` passed owner (68 s,
+unbounded), ownerprogress (305 s, unbounded), read (5 s, unbounded),
+readprogress (80 s, unbounded) and readorder (140 s, depth 8), each run
+alone or two at a time beside other jobs. ``make formal-fault-<id>`` caught
+F16 to F21 in 46 s to 70 s (F16 and F19 in ``owner_bmc``), F30 to F34 in 4 s
+to 6 s, F44 in 135 s, F45 in 9 s, F50 in 47 s and F51 in 67 s, each by the
+assertions named in its row.
 
 We also ran ``top_smoke_small``, ``top_random_small``, ``top_random_mid``,
 ``top_read_order_small``, ``order_table_directed_small``,
