@@ -462,14 +462,23 @@ Read probe
 
 A coherent or non-coherent write line sends its ownership request, and its
 request after a release, only when it holds a pass from the read probe. The
-pass means that no read line of its line that was allocated before it (any
-ID) is still waiting for its answer. A read counts while its read tracker
-entry may issue (``rt_may_issue``) and its request waits to be sent, is at
-the home or waits on a retry list for its credit grant. A read that has timed
-out, an atomic's read tracker and a read that still waits for an older write
-of its line do not count. The last kind waits for a write that the probing
-write waits for too, so leaving it out keeps the hold free of deadlock. Device
-writes and atomics take no ownership and are never probed.
+pass means that no read line of its line that was accepted or allocated
+before it (any ID) is still waiting for its answer. A read counts while its
+read tracker entry may issue (``rt_may_issue``) and its request waits to be
+sent, is at the home or waits on a retry list for its credit grant. A read
+that has timed out counts until its late answer, because a device read keeps
+the device turn until then. An atomic's read tracker and a read that still
+waits for an older write of its line do not count. The last kind waits for a
+write that the probing write waits for too, so leaving it out keeps the hold
+free of deadlock. Device writes and atomics take no ownership and are never
+probed.
+
+A write is probed only once every read accepted before it has reached the
+ordering table. The table gives this per row as ``wt_reads_in``, the row's
+aged bit, which is set once the read frontier has passed the write's stamp.
+A read burst hands over one line per cycle and a write never waits for a
+read at the AW head, so without this bit a write accepted after an AR could
+be granted before a later line of that read reached the table.
 
 The probe is a pipeline of six cycles with one probe per cycle:
 
@@ -477,7 +486,8 @@ The probe is a pipeline of six cycles with one probe per cycle:
 Cycle  Unit                          Work
 =====  ============================  ==========================================
 p0     write tracker                 round-robin pick among entries in FILL or
-                                     ASK with ``wt_may_request``, no pass and
+                                     ASK with ``wt_may_request`` and
+                                     ``wt_reads_in``, no pass and
                                      no probe in flight, into the probe
                                      register
 p1     read tracker                  probe copied per group of 16 entries, and
@@ -498,9 +508,12 @@ release and by a new allocation. Probing starts in FILL, so for a full line
 it overlaps the W beats. A replay of a counted read that is sent after the
 pass does not hold the write.
 
-No read allocated before the write escapes the compare. The write is taken in
-T and has ``wt_may_request`` from T + 2 at the earliest, so p0 >= T + 2. A
-read taken in T or earlier is in the link stage from the cycle after it was
+No read accepted or allocated before the write escapes the compare. The
+write is taken in T and has ``wt_may_request`` from T + 2 at the earliest,
+so p0 >= T + 2. A read accepted before the write and taken in cycle t keeps
+its burst pending in the front end until t + 1, the table's frontier copy
+passes the write's stamp in t + 2 and ``wt_reads_in`` rises in t + 3, so
+p0 >= t + 3 for it. A read taken in T or earlier is in the link stage from the cycle after it was
 taken until its ``rt_alloc`` in cycle a, and its entry can be compared from
 a + 2, so at p2 the read is in one of three places:
 
@@ -1723,6 +1736,9 @@ The ordering table drives one bit per tracker.
 * ``wt_may_request``: no older live write to the same line and no unfinished
   barrier ahead. A write asks for ownership only with this bit set and a
   pass from the read probe.
+* ``wt_reads_in``: every read accepted before the write has reached the
+  table, so the read probe can see it. A write is probed only with this bit
+  set.
 * ``wt_may_commit``: the write is the oldest uncommitted write on the list it
   waits on (ID list without ID-based ordering, ID-and-tag list with it), or it
   is relaxed, and no barrier blocks it (``wt_barrier_blocked`` from the
@@ -1901,7 +1917,7 @@ Reads behind younger writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write asks for ownership only after the older reads of its line have their
-answers (see Read probe). Three cases can still leave a read at the home
+answers (see Read probe). One case can still leave a read at the home
 behind a younger granted write, which the home holds by H4 until the
 write-back, and that write-back can wait in stream order for other writes of
 its ID:
@@ -1910,17 +1926,6 @@ its ID:
   passed its probe before the replay was sent. ``top_younger_replay_*`` and
   ``top_younger_data_edge_*`` fail on this and are listed in
   ``dv/known_issues.list``.
-* The probe sees only reads that have reached the ordering table. A read
-  burst hands over one line per cycle and a write never waits for a read at
-  the AW head, so a write accepted after the AR can be allocated and granted
-  before a later line of that burst reaches the table. We have no test of
-  this case.
-* A device read that has timed out holds no write of its line, but it keeps
-  the device turn until its answer arrives. If the write of its line is
-  granted before that answer, the home can hold the read (H4) until the
-  write-back, and a device write ahead of that write-back in stream order
-  waits for the turn, so the three never complete. This needs a home slower
-  than the read timeout, and we have no test of it.
 
 Timing aim
 ~~~~~~~~~~

@@ -416,3 +416,78 @@ models. Rows P2 to P12 were found by removing one rule at a time.
      - high
      - Every commit path checks that its write is still granted.
      - pipeline model and top_case_p12_small
+   * - P13
+     - On one ID, a read of X, then writes of Y and X. The write of X asks
+       for ownership while the read is at the home and is granted first.
+       The home holds the read (H4) behind the write-back of X, which waits
+       in stream order for Y.
+     - high
+     - A write asks for ownership only after every older read of its line
+       has its answer (Interface specification, Writes, and H12).
+     - protocol model and top_read_behind_younger_own_small, _mid, _full
+
+Ownership hold review
+---------------------
+
+The rule that a write asks for ownership only after older reads of its line
+have their answers was reviewed from the requirements, the Interface
+specification and the Microarchitecture alone, before its tests ran. The
+cases below are the faults found and the fixes taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 32 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - ID 0 reads four lines L0 to L3, then writes Y and L3 at once. Reads
+       are split one line per cycle, so the write of L3 takes its tracker
+       before the read of L3 is allocated, asks for ownership at once and is
+       granted. The home holds the read of L3 (H4) until the write-back of
+       L3, which waits for Y.
+     - high
+     - A write is probed only once every read accepted before it has
+       reached the ordering table (the read frontier has passed its stamp).
+     - top_read_burst_younger_own_small and _mid
+   * - O2
+     - A read and a write of one line allocated in the same cycle. If the
+       write waited for the read while the read was linked behind the write,
+       they would wait for each other.
+     - low
+     - The rule covers reads accepted before the write or allocated before
+       it. A read never links behind a write taken in its own link cycle,
+       and a read linked behind an older write of its line never holds a
+       write.
+     - no test of its own, the sweep tests top_sweep_frontier_* place reads
+       and writes in every cycle offset
+   * - O3
+     - ID 1 writes Y, which the home never answers, then sends a CLEAN of X.
+       A relaxed write of X from ID 2 waits for the CLEAN, which waits for
+       its ordering point behind Y, so it never asks for ownership and is
+       never timed.
+     - low
+     - The Write rules name the wait. The case needs a home that breaks H2,
+       and only the write of Y is logged.
+     - top_own_after_read_answer_small and _mid (a CLEAN and an INVALIDATE
+       ahead of a write)
+   * - O4
+     - H12 as first written also forbade a home to hold a grant of X behind
+       the bridge's snoop response for Y, which is bounded and cannot
+       deadlock.
+     - low
+     - H12 names only requests and data messages of the bridge.
+     - no test, a rule of the home
+   * - O5
+     - A device read of X times out and stops holding writes of X while it
+       keeps its device turn. A home slower than the timeout grants a later
+       write of X, holds the device read (H4), and the device write behind
+       it waits for the turn, as in P13 through the device order.
+     - medium
+     - A read that has timed out holds writes of its line until its late
+       answer.
+     - no test of its own, top_region_change_timeout_small and _mid run
+       the case with a home that answers in time

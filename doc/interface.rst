@@ -313,8 +313,8 @@ For a coherent or non-coherent line the bridge then:
 
 A re-request after a release waits in the same way. Whether a replay of such
 a read holds the write back is free when the replay is sent after the write
-has found these conditions met. A read that has timed out no longer holds
-writes back.
+has found these conditions met. A read that has timed out holds writes
+back until its late answer arrives.
 
 A line whose strobes are all zero still takes this path with an empty mask.
 The write-back data is the ownership buffer merged over the grant data by the

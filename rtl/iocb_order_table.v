@@ -94,6 +94,7 @@ module iocb_order_table #(
     wt_retire_index,
     wt_barrier_blocked,
     wt_may_request,
+    wt_reads_in,
     wt_may_commit,
     wt_chain_valid,
     wt_chain_index_flat,
@@ -202,6 +203,7 @@ module iocb_order_table #(
   input wire [WT_INDEX_WIDTH-1:0] wt_retire_index;
   input wire [WRITE_TRACKERS-1:0] wt_barrier_blocked;
   output wire [WRITE_TRACKERS-1:0] wt_may_request;
+  output wire [WRITE_TRACKERS-1:0] wt_reads_in;
   output wire [WRITE_TRACKERS-1:0] wt_may_commit;
   output wire [WRITE_TRACKERS-1:0] wt_chain_valid;
   output wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
@@ -1027,6 +1029,7 @@ module iocb_order_table #(
           .read_line_answer(entry_read_line_answer[entry]),
           .read_line_answer_leaving(entry_read_line_answer_leaving[entry]),
           .head_retiring(entry_head_retiring[entry*LISTS+:LISTS]),
+          .reads_in(wt_reads_in[entry]),
           .may_request(wt_may_request[entry]),
           .may_commit(wt_may_commit[entry]),
           .chain_valid(wt_chain_valid[entry]),

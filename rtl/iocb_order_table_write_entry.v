@@ -72,6 +72,7 @@ module iocb_order_table_write_entry #(
     read_line_answer,
     read_line_answer_leaving,
     head_retiring,
+    reads_in,
     may_request,
     may_commit,
     chain_valid,
@@ -157,6 +158,7 @@ module iocb_order_table_write_entry #(
   output wire read_line_answer;
   output wire read_line_answer_leaving;
   output wire [LISTS-1:0] head_retiring;  // this row retired and heads the list
+  output wire reads_in;  // every read accepted before this write has reached the table
   output wire may_request;
   output wire may_commit;
   output wire chain_valid;
@@ -594,6 +596,7 @@ module iocb_order_table_write_entry #(
 
   // OUTPUTS
   assign live = live_reg;
+  assign reads_in = aged_reg;
   assign id = id_reg;
   assign tag = tag_reg;
   assign pred_valid = pred_valid_reg;

@@ -509,8 +509,10 @@ module iocb_read_tracker_entry #(
 
   // WRITE HOLD
   // A read that still waits on an older write of its line is left out,
-  // because the writes it would hold wait for that write too.
-  assign hold_writes = may_issue & ~is_atomic & ~timed_out_reg &
+  // because the writes it would hold wait for that write too. A timed-out
+  // read holds them until its late answer, as a device read keeps its turn
+  // until then and the home must not hold that answer behind a grant.
+  assign hold_writes = may_issue & ~is_atomic &
       ((state_reg == STATE_WAIT) | (state_reg == STATE_PENDING) | (state_reg == STATE_RETRY));
 
 endmodule

@@ -406,6 +406,7 @@ module iocb_top #(
 
   // ORDERING STATE
   wire [WRITE_TRACKERS-1:0] wt_may_request;
+  wire [WRITE_TRACKERS-1:0] wt_reads_in;
   wire [WRITE_TRACKERS-1:0] wt_may_commit;
   wire [WRITE_TRACKERS-1:0] wt_chain_valid;
   wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
@@ -869,6 +870,7 @@ module iocb_top #(
       .wt_retire_index(wt_retire_index),
       .wt_barrier_blocked(wt_barrier_blocked),
       .wt_may_request(wt_may_request),
+      .wt_reads_in(wt_reads_in),
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
@@ -910,6 +912,7 @@ module iocb_top #(
       .line_done_index(line_done_index),
       .line_done_mask(line_done_mask),
       .wt_may_request(wt_may_request),
+      .wt_reads_in(wt_reads_in),
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),

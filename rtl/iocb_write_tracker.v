@@ -29,6 +29,7 @@ module iocb_write_tracker #(
     line_done_index,
     line_done_mask,
     wt_may_request,
+    wt_reads_in,
     wt_may_commit,
     wt_chain_valid,
     wt_chain_index_flat,
@@ -141,6 +142,7 @@ module iocb_write_tracker #(
   input wire [WT_INDEX_WIDTH-1:0] line_done_index;
   input wire [IOCB_LINE_BYTES-1:0] line_done_mask;
   input wire [WRITE_TRACKERS-1:0] wt_may_request;
+  input wire [WRITE_TRACKERS-1:0] wt_reads_in;  // every older read has reached the table
   input wire [WRITE_TRACKERS-1:0] wt_may_commit;
   input wire [WRITE_TRACKERS-1:0] wt_chain_valid;
   input wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
@@ -528,6 +530,7 @@ module iocb_write_tracker #(
           .line_done_valid(line_done_valid & (line_done_index == TRACKER_INDEX)),
           .line_done_full(&line_done_mask),
           .may_request(wt_may_request[tracker]),
+          .reads_in(wt_reads_in[tracker]),
           .may_commit(wt_may_commit[tracker]),
           .probe_start(probe_start[tracker]),
           .probe_done(probe_done[tracker]),

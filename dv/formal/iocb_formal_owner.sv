@@ -22,6 +22,7 @@ module iocb_formal_owner #(
     line_done_index,
     line_done_mask,
     wt_may_request,
+    wt_reads_in,
     wt_may_commit,
     wt_chain_valid,
     wt_chain_index_flat,
@@ -90,6 +91,7 @@ module iocb_formal_owner #(
   input wire [WT_INDEX_WIDTH-1:0] line_done_index;
   input wire [IOCB_LINE_BYTES-1:0] line_done_mask;
   input wire [WRITE_TRACKERS-1:0] wt_may_request;
+  input wire [WRITE_TRACKERS-1:0] wt_reads_in;
   input wire [WRITE_TRACKERS-1:0] wt_may_commit;
   input wire [WRITE_TRACKERS-1:0] wt_chain_valid;
   input wire [WRITE_TRACKERS*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
@@ -276,6 +278,7 @@ module iocb_formal_owner #(
       .line_done_index(line_done_index),
       .line_done_mask(line_done_mask),
       .wt_may_request(wt_may_request),
+      .wt_reads_in(wt_reads_in),
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),

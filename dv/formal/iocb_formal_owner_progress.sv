@@ -22,6 +22,7 @@ module iocb_owner_timely_env #(
     wt_busy,
     wt_line_flat,
     wt_may_request,
+    wt_reads_in,
     wt_may_commit,
     wt_retire_valid,
     wt_retire_index,
@@ -64,6 +65,7 @@ module iocb_owner_timely_env #(
   input logic [WRITE_TRACKERS-1:0] wt_busy;
   input logic [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] wt_line_flat;
   input logic [WRITE_TRACKERS-1:0] wt_may_request;
+  input logic [WRITE_TRACKERS-1:0] wt_reads_in;
   input logic [WRITE_TRACKERS-1:0] wt_may_commit;
   input logic wt_retire_valid;
   input logic [WT_INDEX_WIDTH-1:0] wt_retire_index;
@@ -206,6 +208,9 @@ module iocb_owner_timely_env #(
       assume property (@(posedge clk) !(going_reg && !(wt_may_request[tracker] && wt_may_commit[tracker])));
 
       // READ PROBE
+      reads_in_timely :
+      assume property (@(posedge clk) wt_reads_in[tracker]);
+
       // Every probe is answered once, within PROBE_BOUND cycles, and a
       // write that is going has no older read of its line left to wait for.
       probe_answer_probed :

@@ -11,6 +11,7 @@ bind iocb_formal_owner iocb_owner_timely_env #(
     .wt_busy(wt_busy),
     .wt_line_flat(wt_line_flat),
     .wt_may_request(wt_may_request),
+    .wt_reads_in(wt_reads_in),
     .wt_may_commit(wt_may_commit),
     .wt_retire_valid(wt_retire_valid),
     .wt_retire_index(wt_retire_index),

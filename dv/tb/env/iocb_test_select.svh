@@ -128,6 +128,7 @@ function automatic iocb_test select_test(string name, iocb_env env);
     "hold_device_region": begin iocb_test_hold_device_region test = new(env); return test; end
     "region_change_hang": begin iocb_test_region_change_hang test = new(env, 0); return test; end
     "region_change_timeout": begin iocb_test_region_change_hang test = new(env, 1); return test; end
+    "read_burst_younger_own": begin iocb_test_read_burst_younger_own test = new(env); return test; end
     "read_behind_younger_own": begin iocb_test_read_behind_younger_own test = new(env); return test; end
     "own_after_read_answer": begin iocb_test_own_after_read_answer test = new(env); return test; end
     "own_not_behind_answered_read": begin iocb_test_own_not_behind_answered_read test = new(env); return test; end

@@ -217,6 +217,61 @@ class iocb_test_read_behind_younger_own extends iocb_repair_test;
   endtask
 endclass
 
+// WRITE OF A READ BURST'S LAST LINE
+// A read burst of six lines of ID n, then writes of ID n to Y and to the
+// burst's last line, sent at once. The write of the last line may be
+// allocated before that line of the read, which is still being split. The
+// home answers reads after 30 cycles, grants the last line at once and
+// grants Y only 400 cycles later. The burst's R must not wait for Y.
+class iocb_test_read_burst_younger_own extends iocb_repair_test;
+  localparam int Y_GRANT_DELAY = 400;
+  localparam int BURST_LINES = 6;
+
+  function new(iocb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int ids[4] = '{2, 4, 6, 1};
+    begin_test();
+    foreach (ids[n]) burst_case(ids[n], n % 2);
+    finish_test("read_burst_younger_own");
+  endtask
+
+  task burst_case(int id, bit partial);
+    int            start = now();
+    int            latency;
+    int            bound;
+    bit [41:0]     read_line = fresh(BURST_LINES);
+    bit [41:0]     last_line = read_line + 42'(BURST_LINES - 1);
+    bit [41:0]     held_line = fresh(1);
+    string         where = $sformatf("read_burst_younger_own, ID %0h, partial %0d", id, partial);
+    iocb_axi_burst read = line_burst(0, id, read_line, BURST_LINES);
+    iocb_axi_burst held = line_burst(1, id, held_line, 1);
+    iocb_axi_burst write = partial ? partial_write(id, last_line) : line_burst(1, id, last_line, 1);
+
+    env.home.grant_line_at(held_line, now() + Y_GRANT_DELAY);
+    env.send(read);
+    wait_accepted(read, start);
+    env.send(held);
+    env.send(write);
+    wait_read(read, start, 2 * Y_GRANT_DELAY, latency);
+    wait_quiet_bounded($sformatf("the end of %s", where));
+
+    // The request of the last line leaves by the idle read latency plus one
+    // cycle per earlier line of the split, then the home's read latency and
+    // the beats of the whole burst.
+    bound = REQUEST_BOUND + BURST_LINES + READ_LATENCY + BURST_LINES * line_beats() + READ_MARGIN;
+    note_latency(latency);
+    if (latency > bound)
+      env.fail($sformatf("%s: RLAST of the burst at line %h came %s cycles after its AR, expected within %0d cycles (the home answers reads after %0d), because a write accepted after the AR does not delay it (Interface specification, section Read ordering point and replay). Ownership request of line %h %s, READ_DATA %s (line events%s)",
+                         where, read_line, (latency == NEVER) ? $sformatf("no") : $sformatf("%0d", latency), bound,
+                         READ_LATENCY, last_line, at(first(PORT_WRITE_REQUEST, last_line, start)),
+                         at(first(PORT_READ_DATA, last_line, start)), timeline(last_line, start)));
+    check_final_data(read, start, where);
+  endtask
+endclass
+
 // OWNERSHIP AFTER THE ANSWER OF AN OLDER READ
 // A read of line X waits at the home, then a write of X is accepted. The
 // home lets the read go 60 cycles later. The write must not ask for

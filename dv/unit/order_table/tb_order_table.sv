@@ -239,6 +239,7 @@ module tb_order_table #(
       .wt_retire_index(wt_retire_index),
       .wt_barrier_blocked(wt_barrier_blocked),
       .wt_may_request(wt_may_request),
+      .wt_reads_in(),
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),

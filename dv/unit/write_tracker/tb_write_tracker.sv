@@ -125,6 +125,7 @@ module tb_write_tracker #(
   logic [WT_INDEX_WIDTH-1:0] line_done_index;
   logic [IOCB_LINE_BYTES-1:0] line_done_mask;
   logic [N-1:0] wt_may_request;
+  logic [N-1:0] wt_reads_in = '1;
   logic [N-1:0] wt_may_commit;
   logic [N-1:0] wt_chain_valid;
   logic [N*WT_INDEX_WIDTH-1:0] wt_chain_index_flat;
@@ -227,6 +228,7 @@ module tb_write_tracker #(
       .line_done_index(line_done_index),
       .line_done_mask(line_done_mask),
       .wt_may_request(wt_may_request),
+      .wt_reads_in(wt_reads_in),
       .wt_may_commit(wt_may_commit),
       .wt_chain_valid(wt_chain_valid),
       .wt_chain_index_flat(wt_chain_index_flat),
