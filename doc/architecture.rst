@@ -473,12 +473,17 @@ write that the probing write waits for too, so leaving it out keeps the hold
 free of deadlock. Device writes and atomics take no ownership and are never
 probed.
 
-A write is probed only once every read accepted before it has reached the
-ordering table. The table gives this per row as ``wt_reads_in``, the row's
-aged bit, which is set once the read frontier has passed the write's stamp.
-A read burst hands over one line per cycle and a write never waits for a
-read at the AW head, so without this bit a write accepted after an AR could
-be granted before a later line of that read reached the table.
+Reads accepted before the write that have not reached the ordering table
+are covered too. A read burst hands over one line per cycle and a write
+never waits for a read at the AW head, so a write accepted after an AR can
+take its tracker before a later line of that read. The table gives each row
+``wt_reads_in``, its aged bit, which is set once the read frontier has passed
+the write's stamp. The probe carries the bit of the picked write
+(``wt_probe_aged``), and while it is low the probe is also blocked by every
+AR that the front end still holds on the write's 4 KB page
+(``ar_pending_valid``, ``ar_pending_page``: the active burst, the two queued
+ones and the one being accepted). A burst never leaves its page, so a page
+compare covers all its lines, and ARs of other pages hold no write.
 
 The probe is a pipeline of six cycles with one probe per cycle:
 
@@ -486,16 +491,18 @@ The probe is a pipeline of six cycles with one probe per cycle:
 Cycle  Unit                          Work
 =====  ============================  ==========================================
 p0     write tracker                 round-robin pick among entries in FILL or
-                                     ASK with ``wt_may_request`` and
-                                     ``wt_reads_in``, no pass and
+                                     ASK with ``wt_may_request``, no pass and
                                      no probe in flight, into the probe
-                                     register
+                                     register with its ``wt_reads_in``
 p1     read tracker                  probe copied per group of 16 entries, and
-                                     the link stage read (``rt_link_*``) and
-                                     the ``rt_alloc`` read sampled
-p2     read tracker                  every entry compares its line, and the
-                                     two sampled reads compare theirs, into
-                                     hit registers
+                                     the link stage read (``rt_link_*``), the
+                                     ``rt_alloc`` read and, for a write
+                                     without ``wt_reads_in``, the pending ARs
+                                     sampled
+p2     read tracker                  every entry compares its line, the two
+                                     sampled reads compare theirs and the
+                                     pending ARs their page, into hit
+                                     registers
 p3     read tracker                  OR of the hits into the result register
                                      (``rt_probe_*``)
 p4     write tracker                 result copied per group of 16 entries
@@ -510,10 +517,11 @@ pass does not hold the write.
 
 No read accepted or allocated before the write escapes the compare. The
 write is taken in T and has ``wt_may_request`` from T + 2 at the earliest,
-so p0 >= T + 2. A read accepted before the write and taken in cycle t keeps
-its burst pending in the front end until t + 1, the table's frontier copy
-passes the write's stamp in t + 2 and ``wt_reads_in`` rises in t + 3, so
-p0 >= t + 3 for it. A read taken in T or earlier is in the link stage from the cycle after it was
+so p0 >= T + 2. A read accepted before the write that is still pending in
+the front end at p1 is compared by page. Its burst stops pending in the
+cycle after its last line is taken, when that line is in the link stage, so
+a read that has left the front end by p1 is in one of the places below. A
+read taken in T or earlier is in the link stage from the cycle after it was
 taken until its ``rt_alloc`` in cycle a, and its entry can be compared from
 a + 2, so at p2 the read is in one of three places:
 
@@ -1737,8 +1745,8 @@ The ordering table drives one bit per tracker.
   barrier ahead. A write asks for ownership only with this bit set and a
   pass from the read probe.
 * ``wt_reads_in``: every read accepted before the write has reached the
-  table, so the read probe can see it. A write is probed only with this bit
-  set.
+  table. Without it the read probe also compares the write's page with the
+  ARs still in the front end.
 * ``wt_may_commit``: the write is the oldest uncommitted write on the list it
   waits on (ID list without ID-based ordering, ID-and-tag list with it), or it
   is relaxed, and no barrier blocks it (``wt_barrier_blocked`` from the
@@ -1796,7 +1804,8 @@ Read probe
 
 The write tracker sends one probe per cycle to the read tracker and gets its
 result three cycles later, in the order of the probes. The ordering table
-shows the read in its link stage to the read tracker.
+shows the read in its link stage to the read tracker, and the front end the
+ARs that have not reached the table.
 
 ==========================  =============  ====================================
 Port                        From           Meaning
@@ -1804,6 +1813,11 @@ Port                        From           Meaning
 ``wt_probe_valid``          write tracker  a probe, one cycle
 ``wt_probe_index``          write tracker  the write tracker probed
 ``wt_probe_line``           write tracker  its line
+``wt_probe_aged``           write tracker  every read accepted before the
+                                           write has reached the table
+``ar_pending_valid``        front end      ARs not yet at the table (active,
+                                           two queued, being accepted)
+``ar_pending_page``         front end      their 4 KB pages
 ``rt_probe_valid``          read tracker   the result of the probe of three
                                            cycles before
 ``rt_probe_index``          read tracker   the write tracker of that probe

@@ -450,8 +450,9 @@ cases below are the faults found and the fixes taken.
        granted. The home holds the read of L3 (H4) until the write-back of
        L3, which waits for Y.
      - high
-     - A write is probed only once every read accepted before it has
-       reached the ordering table (the read frontier has passed its stamp).
+     - Until every read accepted before a write has reached the ordering
+       table (the read frontier has passed its stamp), the write's probe is
+       also blocked by every AR in the front end on its 4 KB page.
      - top_read_burst_younger_own_small and _mid
    * - O2
      - A read and a write of one line allocated in the same cycle. If the

@@ -96,6 +96,8 @@ module iocb_axi_front #(
     m_rline_mask,
     m_rline_stamp,
     m_read_frontier,
+    m_read_pending_valid,
+    m_read_pending_page,
     m_rline_rbidx,
     m_rline_hold,
     m_bburst_valid,
@@ -152,6 +154,8 @@ module iocb_axi_front #(
   `include "iocb_defs.vh"
 
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
+  localparam PAGE_WIDTH = ADDR_WIDTH - IOCB_PAGE_OFFSET;
+  localparam PENDING = 4;  // bursts each channel reports to the other
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam B_INDEX_WIDTH = $clog2(B_BURSTS);
@@ -247,6 +251,8 @@ module iocb_axi_front #(
   output wire [IOCB_LINE_BYTES-1:0] m_rline_mask;
   output wire [IOCB_STAMP_WIDTH-1:0] m_rline_stamp;
   output wire [IOCB_STAMP_WIDTH-1:0] m_read_frontier;  // oldest AR not yet at the ordering table
+  output wire [PENDING-1:0] m_read_pending_valid;  // ARs not yet at the ordering table
+  output wire [PENDING*PAGE_WIDTH-1:0] m_read_pending_page;
   output wire [R_INDEX_WIDTH-1:0] m_rline_rbidx;
   output wire m_rline_hold;  // the read line may not be taken
   output wire m_bburst_valid;
@@ -303,7 +309,6 @@ module iocb_axi_front #(
   output wire [ID_WIDTH-1:0] err_id;
   output wire [IOCB_TAG_WIDTH-1:0] err_tag;
 
-  localparam PENDING = 4;  // bursts each channel reports to the other
   localparam WRITE_OPEN_WIDTH = $clog2(WRITE_TRACKERS + 1);
   localparam READ_OPEN_WIDTH = $clog2(READ_TRACKERS + 1);
   localparam [WRITE_OPEN_WIDTH-1:0] WRITE_OPEN_LIMIT = WRITE_TRACKERS[WRITE_OPEN_WIDTH-1:0];
@@ -403,9 +408,14 @@ module iocb_axi_front #(
   wire [PENDING-1:0] aw_pending_valid;
   wire [PENDING*ID_WIDTH-1:0] aw_pending_id;
   wire [PENDING*IOCB_STAMP_WIDTH-1:0] aw_pending_stamp;
+  // Only reads are looked up by page, for the write probe.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PENDING*PAGE_WIDTH-1:0] aw_pending_page;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [PENDING-1:0] ar_pending_valid;
   wire [PENDING*ID_WIDTH-1:0] ar_pending_id;
   wire [PENDING*IOCB_STAMP_WIDTH-1:0] ar_pending_stamp;
+  wire [PENDING*PAGE_WIDTH-1:0] ar_pending_page;
   wire [IOCB_LINE_BYTES-1:0] aw_mask_unused;
   wire aw_line_drop;
   wire [IOCB_LINE_OFFSET-1:0] aw_line_offset;
@@ -478,6 +488,7 @@ module iocb_axi_front #(
       .pending_valid(aw_pending_valid),
       .pending_id(aw_pending_id),
       .pending_stamp(aw_pending_stamp),
+      .pending_page(aw_pending_page),
       .other_valid(ar_pending_valid),
       .other_id(ar_pending_id),
       .other_stamp(ar_pending_stamp),
@@ -578,6 +589,7 @@ module iocb_axi_front #(
       .pending_valid(ar_pending_valid),
       .pending_id(ar_pending_id),
       .pending_stamp(ar_pending_stamp),
+      .pending_page(ar_pending_page),
       .other_valid(aw_pending_valid),
       .other_id(aw_pending_id),
       .other_stamp(aw_pending_stamp),
@@ -686,6 +698,8 @@ module iocb_axi_front #(
   assign read_frontier = ar_pending_valid[0] ? ar_pending_stamp[0+:IOCB_STAMP_WIDTH] :
       ar_pending_valid[1] ? ar_pending_stamp[IOCB_STAMP_WIDTH+:IOCB_STAMP_WIDTH] : ar_stamp;
   assign m_read_frontier = read_frontier;
+  assign m_read_pending_valid = ar_pending_valid;
+  assign m_read_pending_page = ar_pending_page;
 
   // LOCAL ERROR EVENTS
   assign ar_err_taken = ar_err_valid && !aw_err_valid;

@@ -24,6 +24,7 @@ module iocb_axi_front_split #(
     pending_valid,
     pending_id,
     pending_stamp,
+    pending_page,
     other_valid,
     other_id,
     other_stamp,
@@ -131,6 +132,7 @@ module iocb_axi_front_split #(
   output wire [PENDING-1:0] pending_valid;
   output wire [PENDING*ID_WIDTH-1:0] pending_id;
   output wire [PENDING*IOCB_STAMP_WIDTH-1:0] pending_stamp;
+  output wire [PENDING*PAGE_WIDTH-1:0] pending_page;
   input wire [PENDING-1:0] other_valid;
   input wire [PENDING*ID_WIDTH-1:0] other_id;
   input wire [PENDING*IOCB_STAMP_WIDTH-1:0] other_stamp;
@@ -719,6 +721,9 @@ module iocb_axi_front_split #(
                        slot0_reg[QUEUE_WIDTH-1-:ID_WIDTH], id_reg};
   assign pending_stamp = {s_stamp, slot1_reg[IOCB_STAMP_WIDTH-1:0],
                           slot0_reg[IOCB_STAMP_WIDTH-1:0], stamp_reg};
+  assign pending_page = {s_addr[ADDR_WIDTH-1:IOCB_PAGE_OFFSET],
+                         slot1_reg[QUEUE_WIDTH-ID_WIDTH-1-:PAGE_WIDTH],
+                         slot0_reg[QUEUE_WIDTH-ID_WIDTH-1-:PAGE_WIDTH], page};
 
   // KEY OUTPUTS
   // The values the line register holds after this edge, so that the ordering

@@ -86,6 +86,9 @@ module iocb_read_tracker #(
     wt_probe_valid,
     wt_probe_index,
     wt_probe_line,
+    wt_probe_aged,
+    ar_pending_valid,
+    ar_pending_page,
     rt_probe_valid,
     rt_probe_index,
     rt_probe_blocked
@@ -94,6 +97,8 @@ module iocb_read_tracker #(
   `include "iocb_defs.vh"
 
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
+  localparam PAGE_WIDTH = ADDR_WIDTH - IOCB_PAGE_OFFSET;
+  localparam PENDING = 4;  // active AR, two queued, input
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam BEATS_PER_LINE = IOCB_LINE_WIDTH / DATA_WIDTH;
@@ -184,6 +189,9 @@ module iocb_read_tracker #(
   input wire wt_probe_valid;
   input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  input wire wt_probe_aged;
+  input wire [PENDING-1:0] ar_pending_valid;  // ARs not yet at the ordering table
+  input wire [PENDING*PAGE_WIDTH-1:0] ar_pending_page;
   output wire rt_probe_valid;
   output wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   output wire rt_probe_blocked;
@@ -682,6 +690,9 @@ module iocb_read_tracker #(
       .wt_probe_valid(wt_probe_valid),
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
+      .wt_probe_aged(wt_probe_aged),
+      .ar_pending_valid(ar_pending_valid),
+      .ar_pending_page(ar_pending_page),
       .line_flat(rt_line_flat),
       .hold_writes(hold_writes),
       .rt_alloc_valid(rt_alloc_valid),

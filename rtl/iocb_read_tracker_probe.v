@@ -9,6 +9,9 @@ module iocb_read_tracker_probe #(
     wt_probe_valid,
     wt_probe_index,
     wt_probe_line,
+    wt_probe_aged,
+    ar_pending_valid,
+    ar_pending_page,
     line_flat,
     hold_writes,
     rt_alloc_valid,
@@ -27,6 +30,8 @@ module iocb_read_tracker_probe #(
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam GROUP_ROWS = 16;
+  localparam PAGE_WIDTH = LINE_ADDR_WIDTH - (IOCB_PAGE_OFFSET - IOCB_LINE_OFFSET);
+  localparam PENDING = 4;  // active AR, two queued, input
   localparam PROBE_GROUPS = (READ_TRACKERS + GROUP_ROWS - 1) / GROUP_ROWS;
 
   input wire clk;
@@ -34,6 +39,9 @@ module iocb_read_tracker_probe #(
   input wire wt_probe_valid;
   input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  input wire wt_probe_aged;  // no read accepted before the write is still to reach the table
+  input wire [PENDING-1:0] ar_pending_valid;
+  input wire [PENDING*PAGE_WIDTH-1:0] ar_pending_page;
   input wire [READ_TRACKERS*LINE_ADDR_WIDTH-1:0] line_flat;
   input wire [READ_TRACKERS-1:0] hold_writes;  // entry without its answer and free to issue
   input wire rt_alloc_valid;
@@ -120,6 +128,36 @@ module iocb_read_tracker_probe #(
     link_view_line_reg  <= rt_link_line;
   end
 
+  // A write whose older reads may still be at the front end is held by
+  // every AR there on its page. A burst never leaves its 4 KB page, and its
+  // last line is at the link stage when it stops pending.
+  reg [PENDING-1:0] pending_view_valid_reg;
+  reg [PENDING*PAGE_WIDTH-1:0] pending_view_page_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_view_valid_reg <= {PENDING{1'b0}};
+    end else begin
+      pending_view_valid_reg <= ar_pending_valid & {PENDING{~wt_probe_aged}};
+    end
+  end
+
+  always @(posedge clk) begin
+    pending_view_page_reg <= ar_pending_page;
+  end
+
+  reg pending_hit;
+  integer pending;
+
+  always @* begin
+    pending_hit = 1'b0;
+    for (pending = 0; pending < PENDING; pending = pending + 1) begin
+      pending_hit = pending_hit | (pending_view_valid_reg[pending] &
+          (pending_view_page_reg[pending*PAGE_WIDTH+:PAGE_WIDTH] ==
+           group_line_reg[LINE_ADDR_WIDTH-1-:PAGE_WIDTH]));
+    end
+  end
+
   // COMPARE
   reg [READ_TRACKERS-1:0] hit_reg;
   reg view_hit_reg;
@@ -150,7 +188,8 @@ module iocb_read_tracker_probe #(
     end else begin
       view_hit_reg <= group_valid_reg[0] &
           ((alloc_view_valid_reg & (alloc_view_line_reg == group_line_reg[0+:LINE_ADDR_WIDTH])) |
-           (link_view_valid_reg & (link_view_line_reg == group_line_reg[0+:LINE_ADDR_WIDTH])));
+           (link_view_valid_reg & (link_view_line_reg == group_line_reg[0+:LINE_ADDR_WIDTH])) |
+           pending_hit);
       compare_valid_reg <= probe_valid_reg;
     end
   end

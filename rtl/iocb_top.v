@@ -124,6 +124,8 @@ module iocb_top #(
 
   localparam STRB_WIDTH = DATA_WIDTH / 8;
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
+  localparam PAGE_WIDTH = ADDR_WIDTH - IOCB_PAGE_OFFSET;
+  localparam PENDING = 4;  // ARs the front end reports for the write probe
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam WT_COUNT_WIDTH = $clog2(2 * WRITE_TRACKERS + 1);
@@ -314,6 +316,8 @@ module iocb_top #(
   wire [IOCB_LINE_BYTES-1:0] rline_mask;
   wire [IOCB_STAMP_WIDTH-1:0] rline_stamp;
   wire [IOCB_STAMP_WIDTH-1:0] read_frontier;
+  wire [PENDING-1:0] read_pending_valid;
+  wire [PENDING*PAGE_WIDTH-1:0] read_pending_page;
   wire wkey_load;
   wire [ID_WIDTH-1:0] wkey_id;
   wire [IOCB_TAG_WIDTH-1:0] wkey_tag;
@@ -423,6 +427,7 @@ module iocb_top #(
   wire wt_probe_valid;
   wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  wire wt_probe_aged;
   wire rt_probe_valid;
   wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   wire rt_probe_blocked;
@@ -710,6 +715,8 @@ module iocb_top #(
       .m_rline_mask(rline_mask),
       .m_rline_stamp(rline_stamp),
       .m_read_frontier(read_frontier),
+      .m_read_pending_valid(read_pending_valid),
+      .m_read_pending_page(read_pending_page),
       .m_rline_rbidx(rline_rbidx),
       .m_rline_hold(rline_hold),
       .m_bburst_valid(bburst_valid),
@@ -919,6 +926,7 @@ module iocb_top #(
       .wt_probe_valid(wt_probe_valid),
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
+      .wt_probe_aged(wt_probe_aged),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked),
@@ -1080,6 +1088,9 @@ module iocb_top #(
       .wt_probe_valid(wt_probe_valid),
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
+      .wt_probe_aged(wt_probe_aged),
+      .ar_pending_valid(read_pending_valid),
+      .ar_pending_page(read_pending_page),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked)

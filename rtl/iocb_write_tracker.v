@@ -36,6 +36,7 @@ module iocb_write_tracker #(
     wt_probe_valid,
     wt_probe_index,
     wt_probe_line,
+    wt_probe_aged,
     rt_probe_valid,
     rt_probe_index,
     rt_probe_blocked,
@@ -151,6 +152,7 @@ module iocb_write_tracker #(
   output wire wt_probe_valid;
   output wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   output wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  output wire wt_probe_aged;  // every read accepted before the write has reached the table
   input wire rt_probe_valid;
   input wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   input wire rt_probe_blocked;
@@ -530,7 +532,6 @@ module iocb_write_tracker #(
           .line_done_valid(line_done_valid & (line_done_index == TRACKER_INDEX)),
           .line_done_full(&line_done_mask),
           .may_request(wt_may_request[tracker]),
-          .reads_in(wt_reads_in[tracker]),
           .may_commit(wt_may_commit[tracker]),
           .probe_start(probe_start[tracker]),
           .probe_done(probe_done[tracker]),
@@ -608,12 +609,14 @@ module iocb_write_tracker #(
       .rst_n(rst_n),
       .want(probe_want),
       .line_flat(wt_line_flat),
+      .aged(wt_reads_in),
       .start_onehot(probe_start),
       .done_onehot(probe_done),
       .pass_onehot(probe_pass),
       .wt_probe_valid(wt_probe_valid),
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
+      .wt_probe_aged(wt_probe_aged),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked)

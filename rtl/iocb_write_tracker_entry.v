@@ -21,7 +21,6 @@ module iocb_write_tracker_entry #(
     line_done_valid,
     line_done_full,
     may_request,
-    reads_in,
     may_commit,
     probe_start,
     probe_done,
@@ -120,7 +119,6 @@ module iocb_write_tracker_entry #(
   input wire line_done_valid;
   input wire line_done_full;
   input wire may_request;
-  input wire reads_in;  // no read accepted before the write is still to reach the table
   input wire may_commit;
   input wire probe_start;
   input wire probe_done;
@@ -527,8 +525,7 @@ module iocb_write_tracker_entry #(
   end
 
   assign probe_want = ((state_reg == STATE_FILL) | (state_reg == STATE_ASK)) & ~device_reg &
-      (atomic_reg == {IOCB_OPCODE_WIDTH{1'b0}}) & may_request & reads_in & ~pass_reg &
-      ~probing_reg;
+      (atomic_reg == {IOCB_OPCODE_WIDTH{1'b0}}) & may_request & ~pass_reg & ~probing_reg;
 
   // OUTPUTS
   assign busy = busy_reg;

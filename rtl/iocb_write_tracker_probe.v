@@ -7,12 +7,14 @@ module iocb_write_tracker_probe #(
     rst_n,
     want,
     line_flat,
+    aged,
     start_onehot,
     done_onehot,
     pass_onehot,
     wt_probe_valid,
     wt_probe_index,
     wt_probe_line,
+    wt_probe_aged,
     rt_probe_valid,
     rt_probe_index,
     rt_probe_blocked
@@ -28,12 +30,14 @@ module iocb_write_tracker_probe #(
   input wire rst_n;
   input wire [WRITE_TRACKERS-1:0] want;  // may request, no pass and no probe in flight
   input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] line_flat;
+  input wire [WRITE_TRACKERS-1:0] aged;  // every read accepted before the write has reached the table
   output wire [WRITE_TRACKERS-1:0] start_onehot;
   output wire [WRITE_TRACKERS-1:0] done_onehot;
   output wire [WRITE_TRACKERS-1:0] pass_onehot;
   output wire wt_probe_valid;
   output wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   output wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  output wire wt_probe_aged;
   input wire rt_probe_valid;
   input wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   input wire rt_probe_blocked;
@@ -68,10 +72,15 @@ module iocb_write_tracker_probe #(
     end
   end
 
+  wire pick_aged;
+
+  assign pick_aged = |(aged & pick_grant);
+
   // PROBE REGISTER
   reg probe_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] probe_index_reg;
   reg [LINE_ADDR_WIDTH-1:0] probe_line_reg;
+  reg probe_aged_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -85,6 +94,7 @@ module iocb_write_tracker_probe #(
     if (pick_valid) begin
       probe_index_reg <= pick_index;
       probe_line_reg  <= pick_line;
+      probe_aged_reg  <= pick_aged;
     end
   end
 
@@ -152,5 +162,6 @@ module iocb_write_tracker_probe #(
   assign wt_probe_valid = probe_valid_reg;
   assign wt_probe_index = probe_index_reg;
   assign wt_probe_line = probe_line_reg;
+  assign wt_probe_aged = probe_aged_reg;
 
 endmodule

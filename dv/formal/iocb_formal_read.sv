@@ -21,6 +21,9 @@ module iocb_formal_read #(
     wt_probe_valid,
     wt_probe_index,
     wt_probe_line,
+    wt_probe_aged,
+    ar_pending_valid,
+    ar_pending_page,
     rt_alloc_order_point,
     rt_may_issue,
     rt_order_point,
@@ -81,6 +84,9 @@ module iocb_formal_read #(
   input wire wt_probe_valid;
   input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  input wire wt_probe_aged;
+  input wire [3:0] ar_pending_valid;
+  input wire [4*(ADDR_WIDTH-IOCB_PAGE_OFFSET)-1:0] ar_pending_page;
   input wire rt_alloc_order_point;
   input wire [READ_TRACKERS-1:0] rt_may_issue;
   input wire [READ_TRACKERS-1:0] rt_order_point;
@@ -258,6 +264,9 @@ module iocb_formal_read #(
       .wt_probe_valid(wt_probe_valid),
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
+      .wt_probe_aged(wt_probe_aged),
+      .ar_pending_valid(ar_pending_valid),
+      .ar_pending_page(ar_pending_page),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked)

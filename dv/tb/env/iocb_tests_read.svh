@@ -261,7 +261,8 @@ class iocb_test_read_replay extends iocb_directed_test;
 
   // A relaxed read is at its ordering point at once. It is sent unwatched,
   // returns while the older write of its ID still waits, and a younger
-  // write's commit to its line does not replay it.
+  // write's commit to its line does not replay it. The younger write asks
+  // for ownership only after the read's answer.
   task relaxed_unwatched(bit [41:0] blocker, bit [41:0] line);
     iocb_axi_burst read = line_burst(0, 1, line, 1);
     iocb_axi_burst write = line_burst(1, 2, line, 1);
@@ -273,8 +274,11 @@ class iocb_test_read_replay extends iocb_directed_test;
     env.send(read);
     wait_event(HOME_LOG_RREQ, line, 1, "the relaxed read request");
     env.send(write);
-    wait_event(HOME_LOG_DAT_IN, line, 1, "the write-back of the younger write");
+    env.wait_cycles(60);
+    if (count(HOME_LOG_WREQ, line) != 0)
+      env.fail($sformatf("younger write of line %h asked for ownership while the read's answer was held", line));
     env.home.release_read_data(line);
+    wait_event(HOME_LOG_DAT_IN, line, 1, "the write-back of the younger write");
 
     wait_r(read);
     if (count(HOME_LOG_DAT_IN, blocker) != 0)
