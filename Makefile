@@ -232,6 +232,38 @@ $(SYNTH_UNIT_TARGETS): synth-unit-%:
 	@LIB_FILES="$$($(SYNTH_UNIT_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 		syn/report.sh iocb_$(call unit_name,$*) $(BUILD_DIR)/synth/$* iocb_$(call unit_name,$*)
 
+# TIMING BETWEEN UNITS
+# Not part of CI. syn/interunit.tcl times the units-kept netlist of the mid
+# build with OpenSTA, setup at WC and hold at BC, with the wire and skew
+# allowance on every net between units, and writes the worst paths between
+# units to build/sta/mid/report.txt. make budgets writes the port budgets of
+# every unit from the same timing to syn/budgets. Another netlist of the mid
+# build is given with STA_NETLIST.
+STA_NETLIST ?= $(BUILD_DIR)/synth/mid/results/asap7/iocb_mid/base/1_2_yosys.v
+STA_LIBS = $$($(SYNTH_FLOW_mid) print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
+SYNTH_FLOW_mid = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_BUILD=mid REPO_DIR=$(CURDIR) \
+	WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/mid FLOW_HOME=$(FLOW_HOME)
+STA_RUN = NETLIST=$(STA_NETLIST) RTL_TOP=rtl/iocb_top.v sta -no_init -exit syn/interunit.tcl
+
+.PHONY: sta-mid budgets
+
+sta-mid:
+	@test -s $(STA_NETLIST) || { echo "no netlist $(STA_NETLIST), run make synth-mid"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/sta/mid
+	@LIB_FILES="$(call STA_LIBS,WC)" CHECK=max $(STA_RUN) > $(BUILD_DIR)/sta/mid/report.txt 2>&1
+	@LIB_FILES="$(call STA_LIBS,BC)" CHECK=min $(STA_RUN) >> $(BUILD_DIR)/sta/mid/report.txt 2>&1
+	@! grep -E '^(Error|ERROR)' $(BUILD_DIR)/sta/mid/report.txt
+	@grep -A2 '^== WORST SLACK BETWEEN UNITS' $(BUILD_DIR)/sta/mid/report.txt | grep -v '^from'
+
+budgets:
+	@test -s $(STA_NETLIST) || { echo "no netlist $(STA_NETLIST), run make synth-mid"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/sta/mid
+	@LIB_FILES="$(call STA_LIBS,WC)" CHECK=max BUDGET_DIR=syn/budgets $(STA_RUN) \
+		> $(BUILD_DIR)/sta/mid/budgets.txt 2>&1
+	@! grep -E '^(Error|ERROR)' $(BUILD_DIR)/sta/mid/budgets.txt
+	@grep -E 'budgeted$$' $(BUILD_DIR)/sta/mid/budgets.txt
+
 # GATE-LEVEL CHECKS
 # Not part of CI. The synthesized small build replaces the RTL in one
 # top-level test under Verilator, and gate-reset starts the netlist from X in

@@ -34,13 +34,39 @@ if {[llength $reference_flops] > 0 && [llength $clk_port] > 0} {
   set port_reference [list -reference_pin [get_pins [lindex [lsort $reference_flops] 0]/CLK]]
 }
 
-# The minimum input delay is the clock-to-output time of the launching flop
-# and its output buffer, 50 ps, a little under that of the library's flops
-# at BC. Reset is launched by a flop like the data and gets the same delays.
-set_input_delay -clock $clk_name {*}$port_reference -max 600 [all_inputs -no_clocks]
-set_input_delay -clock $clk_name {*}$port_reference -min 50 -add_delay [all_inputs -no_clocks]
+# Ports that reach the block pins keep the block budget of 600 ps in and
+# out. The other ports take the budgets that syn/interunit.tcl derives from
+# the units-kept mid netlist, so that the two units on a path between units
+# leave each other at least the wire and skew allowance. A unit input assumes
+# its data holds until 50 ps after the edge, the clock-to-output time of the
+# launching flop and its buffer, a little under that of the library's flops
+# at BC. Every unit output must therefore hold until 50 ps after the edge,
+# which OpenSTA writes as a minimum output delay of -50 ps. Reset is launched
+# by a flop like the data and gets the same delays.
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock $clk_name {*}$port_reference -max 600 $inputs
 set_output_delay -clock $clk_name {*}$port_reference -max 600 [all_outputs]
-set_output_delay -clock $clk_name {*}$port_reference -min 50 -add_delay [all_outputs]
+
+set repo_dir [expr {[info exists ::env(REPO_DIR)] ? $::env(REPO_DIR) : "[file dirname [info script]]/.."}]
+set budget_file $repo_dir/syn/budgets/$::env(DESIGN_NAME).sdc
+if {[file exists $budget_file]} {
+  source $budget_file
+  foreach {delay ports} $input_budgets {
+    set_input_delay -clock $clk_name {*}$port_reference -max $delay [get_ports $ports]
+  }
+  foreach {delay ports} $output_budgets {
+    set_output_delay -clock $clk_name {*}$port_reference -max $delay [get_ports $ports]
+  }
+}
+
+set_input_delay -clock $clk_name {*}$port_reference -min 50 -add_delay $inputs
+set_output_delay -clock $clk_name {*}$port_reference -min -50 -add_delay [all_outputs]
+
+# WIRING BETWEEN UNITS
+# Every port stands for a net of 100 um between units, 17.3 fF of wire and
+# one gate input, driven by the buffer the flow puts on a port.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 18 [all_outputs]
 
 # RESET
 # The reset net is unbuffered in the synthesized netlist, so its fanout of

@@ -1,0 +1,283 @@
+# The platform's Liberty files draw this warning on every output timing group.
+suppress_msg 1212
+
+set clk_period 2222
+set block_input_max 600
+set block_output_max 600
+set hold_assumption 50
+set wire_cap 17.3 ;# fF, 100 um of signal wire
+set wire_delay 28 ;# ps, Elmore delay of that wire
+set unit_skew 50 ;# ps, between the clock trees of two units
+set budget_floor 130 ;# ps, clock to output plus wire and skew
+set units {addr_map apb_regs axi_front error_unit fabric_port maint_atomic order_table
+  read_tracker resp_rob snoop_engine write_tracker}
+set clockless_units {addr_map}
+
+# NETLIST
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(NETLIST)
+link_design iocb_top
+
+# BLOCK CONSTRAINTS
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup $unit_skew [all_clocks]
+set_clock_uncertainty -hold $unit_skew [all_clocks]
+set block_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $block_input_max $block_inputs
+set_input_delay -clock clk -min $hold_assumption -add_delay $block_inputs
+set_output_delay -clock clk -max $block_output_max [all_outputs]
+set_output_delay -clock clk -min -$hold_assumption -add_delay [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $block_inputs
+set_load [expr {$wire_cap + 0.6}] [all_outputs]
+
+# The reset net has no buffer before layout, and every unit takes rst_n
+# straight from the block pin with the block budget, so it is left out here.
+set_false_path -from [get_ports rst_n]
+
+# UNIT OF A PIN
+# The reorder unit's own module falls below the keep size and is flattened
+# into the top, so its cells are named u_resp_rob.<name> there. Yosys also
+# leaves a few unnamed cells in the top, which belong to the unit they drive.
+proc name_unit {name} {
+  set first [lindex [split $name /.] 0]
+  if {[string match u_* $first]} {
+    return [string range $first 2 end]
+  }
+  return ""
+}
+
+proc pin_unit {pin} {
+  if {[$pin is_top_level_port]} {
+    return block
+  }
+  set unit [name_unit [get_full_name $pin]]
+  if {$unit ne ""} {
+    return $unit
+  }
+  foreach output [get_pins -quiet -of_objects [$pin instance] -filter "direction == output"] {
+    foreach load [sta::net_load_pins [get_nets -of_objects $output]] {
+      set unit [pin_unit $load]
+      if {$unit ne ""} {
+        return $unit
+      }
+    }
+  }
+  return ""
+}
+
+# PORTS OF FLATTENED UNITS
+# A unit that has no instance in the netlist has its ports found from the
+# named connections of its instance in the RTL top.
+set rtl_ports [dict create]
+set file [open $::env(RTL_TOP)]
+set instance ""
+foreach line [split [read $file] "\n"] {
+  if {[regexp {^\s*(?:iocb_\w+\s+)?\)?\s*u_(\w+)\s*\($} $line -> name]} {
+    set instance $name
+  } elseif {$instance ne "" && [regexp {^\s*\.(\w+)\((\w+)\)} $line -> port net]} {
+    dict set rtl_ports $instance $net $port
+  } elseif {[regexp {^\s*\);} $line]} {
+    set instance ""
+  }
+}
+close $file
+
+proc unit_port {unit net_name hier_pins direction} {
+  foreach pin $hier_pins {
+    if {[get_full_name [$pin instance]] eq "u_$unit" && [get_property $pin direction] eq $direction} {
+      return [$pin port_name]
+    }
+  }
+  if {[llength [get_cells -quiet u_$unit]] == 0 && [regexp {^([^\[]+)(\[\d+\])?$} $net_name -> base bit]} {
+    if {[dict exists $::rtl_ports $unit $base]} {
+      return [dict get $::rtl_ports $unit $base]$bit
+    }
+    if {[string match u_$unit.* $base]} {
+      return [string range $base [string length u_$unit.] end]$bit
+    }
+  }
+  return ""
+}
+
+# CROSSINGS
+# A crossing is a top-level net whose driver and loads lie in different
+# units. Its wire is given the load and delay of a typical net between units.
+set crossings {}
+foreach net [get_nets *] {
+  set drivers [sta::net_driver_pins $net]
+  if {[llength $drivers] != 1} {
+    continue
+  }
+  set driver [lindex $drivers 0]
+  set driver_unit [pin_unit $driver]
+  set loads_by_unit [dict create]
+  foreach load [sta::net_load_pins $net] {
+    set unit [pin_unit $load]
+    if {$unit ne $driver_unit && $unit ne ""} {
+      dict lappend loads_by_unit $unit $load
+    }
+  }
+  if {[dict size $loads_by_unit] == 0} {
+    continue
+  }
+  if {$driver_unit ne "block"} {
+    set_load $wire_cap $net
+  }
+  dict for {unit loads} $loads_by_unit {
+    if {$unit ne "block" && $driver_unit ne "block"} {
+      set_assigned_delay -net -max -from $driver -to $loads $wire_delay
+    }
+  }
+  lappend crossings [list $net $driver $driver_unit $loads_by_unit]
+}
+puts "crossings [llength $crossings] ([format %.0f [elapsed_run_time]] s)"
+
+# WORST SLACK BETWEEN UNITS
+proc pin_slack {pin check} {
+  set slack [get_property $pin slack_$check]
+  if {![string is double -strict $slack] || abs($slack) > 1e6} {
+    return ""
+  }
+  return $slack
+}
+
+set check $::env(CHECK)
+set pair_slack [dict create]
+set through_pins {}
+foreach crossing $crossings {
+  lassign $crossing net driver driver_unit loads_by_unit
+  dict for {unit loads} $loads_by_unit {
+    if {$unit eq "block" || $driver_unit eq "block"} {
+      continue
+    }
+    foreach load $loads {
+      lappend through_pins $load
+      set slack [pin_slack $load $check]
+      set pair "$driver_unit $unit"
+      if {$slack ne "" && (![dict exists $pair_slack $pair] || $slack < [dict get $pair_slack $pair])} {
+        dict set pair_slack $pair $slack
+      }
+    }
+  }
+}
+
+puts "== WORST SLACK BETWEEN UNITS ($check)"
+puts [format "%-14s %-14s %10s" from to slack_ps]
+foreach pair [lsort -real -index 2 [lmap {pair slack} $pair_slack {list {*}$pair $slack}]] {
+  puts [format "%-14s %-14s %10.1f" {*}$pair]
+}
+
+puts "== TWENTY WORST PATHS BETWEEN UNITS ($check)"
+report_checks -path_delay $check -through $through_pins -group_path_count 20 \
+  -endpoint_path_count 1 -format end -digits 1
+
+puts "== WORST PATH BETWEEN UNITS ($check)"
+report_checks -path_delay $check -through $through_pins -format full -digits 1
+
+# UNIT BUDGETS
+# Each crossing's slack is split in half between the driving and the
+# receiving unit, and the allowance for the wire and the skew between the
+# trees is added on the receiving side. A clockless unit only passes a path
+# on, so its inputs take no skew, and a path through it is charged the skew
+# once. No budget goes below the floor.
+if {$check ne "max" || ![info exists ::env(BUDGET_DIR)]} {
+  return
+}
+
+proc pin_arrival {pin} {
+  set arrival {}
+  foreach edge {rise fall} {
+    set value [get_property $pin arrival_max_$edge]
+    if {[string is double -strict $value] && abs($value) < 1e6} {
+      lappend arrival $value
+    }
+  }
+  if {[llength $arrival] == 0} {
+    return ""
+  }
+  return [tcl::mathfunc::max {*}$arrival]
+}
+
+proc raise_budget {name unit port delay} {
+  upvar #0 $name budgets
+  set delay [expr {max(int(ceil($delay)), $::budget_floor)}]
+  if {![dict exists $budgets $unit $port] || [dict get $budgets $unit $port] < $delay} {
+    dict set budgets $unit $port $delay
+  }
+}
+
+set input_budgets [dict create]
+set output_budgets [dict create]
+set missing {}
+foreach crossing $crossings {
+  lassign $crossing net driver driver_unit loads_by_unit
+  set hier_pins [get_pins -quiet -of_objects $net -filter "is_hierarchical == 1"]
+  set arrival [pin_arrival $driver]
+  set worst ""
+  dict for {unit loads} $loads_by_unit {
+    if {$unit eq "block"} {
+      set worst [expr {$worst eq "" ? $block_output_max : $worst}]
+      continue
+    }
+    set port [unit_port $unit [get_full_name $net] $hier_pins input]
+    if {$port eq ""} {
+      lappend missing "$unit [get_full_name $net]"
+      continue
+    }
+    if {$driver_unit eq "block" || $arrival eq ""} {
+      continue
+    }
+    set slack [tcl::mathfunc::min {*}[lmap load $loads {
+      set value [pin_slack $load max]
+      expr {$value eq "" ? 1e6 : $value}
+    }]]
+    if {$slack >= 1e6} {
+      continue
+    }
+    set skew [expr {$unit in $clockless_units ? 0 : $unit_skew}]
+    raise_budget input_budgets $unit $port [expr {$arrival + $wire_delay + $skew + $slack / 2.0}]
+    set output_delay [expr {$clk_period - $arrival - $slack / 2.0}]
+    if {$worst eq "" || $output_delay > $worst} {
+      set worst $output_delay
+    }
+  }
+  if {$driver_unit ne "block" && $worst ne ""} {
+    set port [unit_port $driver_unit [get_full_name $net] $hier_pins output]
+    if {$port eq ""} {
+      lappend missing "$driver_unit [get_full_name $net]"
+    } else {
+      raise_budget output_budgets $driver_unit $port $worst
+    }
+  }
+}
+if {[llength $missing] > 0} {
+  puts "Error: no unit port found for [llength $missing] crossings, first [lindex $missing 0]"
+}
+
+# INCLUDES
+proc budget_groups {budgets unit} {
+  set groups [dict create]
+  if {[dict exists $budgets $unit]} {
+    dict for {port delay} [dict get $budgets $unit] {
+      dict lappend groups $delay $port
+    }
+  }
+  set lines {}
+  foreach delay [lsort -integer [dict keys $groups]] {
+    lappend lines "  $delay {[lsort -dictionary [dict get $groups $delay]]}"
+  }
+  return [join $lines "\n"]
+}
+
+foreach unit $units {
+  set file [open $::env(BUDGET_DIR)/iocb_$unit.sdc w]
+  puts $file "# Generated by syn/interunit.tcl from the units-kept mid netlist, do not edit."
+  puts $file "set input_budgets {\n[budget_groups $input_budgets $unit]\n}"
+  puts $file "set output_budgets {\n[budget_groups $output_budgets $unit]\n}"
+  close $file
+  puts [format "%-14s %5d inputs %5d outputs budgeted" $unit \
+    [expr {[dict exists $input_budgets $unit] ? [dict size [dict get $input_budgets $unit]] : 0}] \
+    [expr {[dict exists $output_budgets $unit] ? [dict size [dict get $output_budgets $unit]] : 0}]]
+}
