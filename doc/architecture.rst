@@ -709,13 +709,15 @@ watch are these:
 
 ``make synth`` runs the synthesis step of the stock OpenROAD flow for ASAP7
 on the mid and full builds (``syn/config.mk``) and times the netlist with
-OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every data port has a
-600 ps maximum external delay. The minimum delays (50 ps in and out, from
-the clock arrival at a flop of the unit) only matter for hold, which is
-checked in layout. The reset input is not
-timed before placement, because its net is not buffered until then. No wires
-or clock skew are modelled at this step, so the slacks below are optimistic.
-The report of a build is ``build/synth/<build>/report.txt``.
+OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every block pin has
+a 600 ps maximum external delay, and the minimum delays only matter for
+hold, which is checked in layout. The reset input is not timed before
+placement, because its net is not buffered until then. No wires or clock
+skew are modelled in this report, so its slacks are optimistic for paths
+between units. ``make sta-mid`` times the mid netlist again with both (see
+Layout, section Budgets between units). The report of a build is
+``build/synth/<build>/report.txt``. A unit synthesized alone
+(``make synth-unit-<build>-<unit>``) gets the port budgets of that section.
 
 Both builds are synthesized hierarchically with Yosys's own Verilog reader.
 Modules above about 200 gate equivalents keep their boundary, and ABC maps a
@@ -1411,27 +1413,21 @@ Layout
 The mid build alone has over 170,000 cells, so we lay the block out unit by
 unit. ``make pnr-<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit
 with the synthesis config and SDC, ``DESIGN_NAME`` set to the unit's module
-and the unit's parameters taken from its row in the Makefile. Every port delay of a unit is taken from the clock arrival at one flop of
-the unit, the first flop by name (``set_input_delay -reference_pin`` and
-``set_output_delay -reference_pin``), with 600 ps maximum and 50 ps minimum
-for inputs, reset and outputs alike. A unit input is launched, and an output
-captured, by a flop of another unit behind its own clock tree, and the units
-are to be assembled under one balanced tree, so that flop is clocked about
-when the reference flop is. The 50 ps minimum is the clock-to-output time of
-the launching flop, a little under that of the library's flops at BC. Before
-the clock tree is built the reference arrival is the ideal edge, so the
-synthesis reports are unchanged by this. This treats each unit edge like a
-chip port, which is stricter than most paths between units and looser than
-a few. The address map has no clock port and is timed from a virtual clock
-of the same period. The corners are WC (slow) and BC (fast). A
-register-file macro is placed inside the unit that owns its RAM, with a halo
-of 2 um.
+and the unit's parameters taken from its row in the Makefile. The address
+map has no clock port and is timed from a virtual clock of the same period.
+The corners are WC (slow) and BC (fast). A register-file macro is placed
+inside the unit that owns its RAM, with a halo of 2 um.
 
-Skew between the trees of two units is not seen by a unit run, so the
-assembly must keep it small. Earlier runs took the minimum input delay from
-the ideal edge, first 50 ps and then 150 ps, and hold repair at the clock
-tree step ran out of buffers on the front end and on the write tracker (see
-Hold at the clock tree step).
+Every port delay of a unit is taken from the clock arrival at one flop of
+the unit, the first flop by name (``set_input_delay -reference_pin`` and
+``set_output_delay -reference_pin``). A unit input is launched, and an
+output captured, by a flop of another unit behind its own clock tree, and
+the units are to be assembled under one balanced tree, so that flop is
+clocked about when the reference flop is. Before the clock tree is built the
+reference arrival is the ideal edge. Earlier runs took the minimum input
+delay from the ideal edge, first 50 ps and then 150 ps, and hold repair at
+the clock tree step ran out of buffers on the front end and on the write
+tracker (see Hold at the clock tree step).
 
 ``syn/pnr_report.sh`` reads the flow's reports and metrics and writes
 ``build/pnr/<unit>/report.txt``. A run passes when the route step's own check
@@ -1440,6 +1436,78 @@ neither the worst setup path nor the worst hold path over both corners has
 negative slack. A missing report, section or figure fails the run, and so does
 a finish report older than the log of an earlier step, which is left from a
 previous run.
+
+Budgets between units
+~~~~~~~~~~~~~~~~~~~~~
+
+A path between two units is checked in two runs, the driving unit's up to
+its output port and the receiving unit's from its input port. The maximum
+delays of the two ports must leave the wire between the units and the skew
+between their clock trees, so for every net between two units
+
+    output budget of the driver + input budget of the receiver >= 2,222 ps + allowance
+
+The allowance is 78 ps into a unit with flops:
+
+* 28 ps of wire, the Elmore delay of 100 um of signal wire with the
+  platform's RC (0.0323 kOhm and 0.173 fF per um). 100 um is about the
+  distance between the centres of two neighbouring units of the mid build,
+  whose dies are 60 to 120 um on a side.
+* 50 ps of skew between the trees of two units. A unit tree has up to about
+  500 ps of insertion delay at WC (244 to 493 ps in the write tracker at the
+  small build), and a top-level tree that balances the roots of the units
+  should match them to about a tenth of that.
+
+The address map has no flops and only passes paths on between the front end
+and the other units, so its inputs get the 28 ps of wire and no skew, and the
+skew is charged once at the unit that captures the path.
+
+``make budgets`` runs ``syn/interunit.tcl``, which times the units-kept
+netlist of the mid build (``make synth-mid``) at WC with the allowance on
+every net between units. For each such net it takes the arrival at the
+driving pin and the worst slack at the receiving unit's pins, and gives each
+unit half of that slack. A path through the address map is split in thirds
+instead, so that the map gets its share. The input budget of a receiving
+port is the arrival plus the allowance plus the receiver's share, and the
+output budget of a driving port is the period less the arrival and the
+driver's share, taken over all of its receivers. No budget is below 130 ps
+(50 ps of clock to output plus the allowance). The budgets are written as one
+file per unit under ``syn/budgets``, and ``syn/iocb_top.sdc`` applies the
+file of the unit it constrains. The files must be made again when the ports
+of a unit or the logic near them change. A budgeted port that a unit no
+longer has is skipped, and a port without a budget gets the block budget.
+A unit synthesized alone at another build gets the budgets of the port bits
+that the mid build has.
+
+The other delays are the same for every unit:
+
+=========================  =================================================
+Constraint                 Value
+=========================  =================================================
+block pins, maximum        600 ps in and out
+unit inputs, minimum       50 ps (the clock-to-output time of the launching
+                           flop and its buffer, a little under that of the
+                           library's flops at BC)
+unit outputs, minimum      -50 ps, so every output holds until 50 ps after
+                           the edge, as the inputs assume
+reset                      the same as the other inputs
+input driving cell         ``BUFx2_ASAP7_75t_R``, the flow's port buffer
+output load                18 fF, the 100 um wire and one gate input
+=========================  =================================================
+
+Note that the driving cell adds its own delay (about 16 ps at WC) after the
+input budget, which already holds the driver's delay, so a unit run is that
+much pessimistic on its inputs. The skew between unit trees is not in the
+hold checks of a unit run. It is covered only by the hold check of the whole
+netlist below.
+
+``make sta-mid`` times the same netlist with the allowance as clock
+uncertainty (50 ps for setup and for hold) and the 28 ps and 17.3 fF on
+every net between units, setup at WC and hold at BC, and writes the worst
+slack of each pair of units and the worst paths between units to
+``build/sta/mid/report.txt``. Paths from and to the block pins keep their
+600 ps. The reset is left out, because its net is not buffered before
+layout and every unit takes it from the block pin.
 
 Unit sizes
 ~~~~~~~~~~
@@ -1466,8 +1534,8 @@ build, because the reorder unit's own registers (7 flops and their reset
 gates) fall below the keep size and are flattened into the top. They are laid
 out with the reorder unit. The wiring would be placed by an assembly that
 takes the laid-out units as blocks, the flow's hierarchical route, which we
-have not run. Until then the paths between units are covered only by the unit
-budgets of the SDC.
+have not run. Until then the paths between units are covered by the unit
+budgets and by ``make sta-mid`` on the synthesized netlist.
 
 Hold at the clock tree step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

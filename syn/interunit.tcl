@@ -180,8 +180,9 @@ report_checks -path_delay $check -through $through_pins -format full -digits 1
 # Each crossing's slack is split in half between the driving and the
 # receiving unit, and the allowance for the wire and the skew between the
 # trees is added on the receiving side. A clockless unit only passes a path
-# on, so its inputs take no skew, and a path through it is charged the skew
-# once. No budget goes below the floor.
+# on between two other units, so its inputs take no skew and the path's
+# slack is split in thirds, the first at the crossing into it and the second
+# at the crossing out of it. No budget goes below the floor.
 if {$check ne "max" || ![info exists ::env(BUDGET_DIR)]} {
   return
 }
@@ -237,8 +238,9 @@ foreach crossing $crossings {
       continue
     }
     set skew [expr {$unit in $clockless_units ? 0 : $unit_skew}]
-    raise_budget input_budgets $unit $port [expr {$arrival + $wire_delay + $skew + $slack / 2.0}]
-    set output_delay [expr {$clk_period - $arrival - $slack / 2.0}]
+    set kept [expr {$unit in $clockless_units ? 1 / 3.0 : $driver_unit in $clockless_units ? 2 / 3.0 : 0.5}]
+    raise_budget input_budgets $unit $port [expr {$arrival + $wire_delay + $skew + $kept * $slack}]
+    set output_delay [expr {$clk_period - $arrival - $kept * $slack}]
     if {$worst eq "" || $output_delay > $worst} {
       set worst $output_delay
     }

@@ -49,13 +49,21 @@ set_output_delay -clock $clk_name {*}$port_reference -max 600 [all_outputs]
 
 set repo_dir [expr {[info exists ::env(REPO_DIR)] ? $::env(REPO_DIR) : "[file dirname [info script]]/.."}]
 set budget_file $repo_dir/syn/budgets/$::env(DESIGN_NAME).sdc
+# A port that the unit no longer has is skipped, so that a unit whose RTL
+# has changed since the budgets were made can still be synthesized.
 if {[file exists $budget_file]} {
   source $budget_file
   foreach {delay ports} $input_budgets {
-    set_input_delay -clock $clk_name {*}$port_reference -max $delay [get_ports $ports]
+    set found [get_ports -quiet $ports]
+    if {[llength $found] > 0} {
+      set_input_delay -clock $clk_name {*}$port_reference -max $delay $found
+    }
   }
   foreach {delay ports} $output_budgets {
-    set_output_delay -clock $clk_name {*}$port_reference -max $delay [get_ports $ports]
+    set found [get_ports -quiet $ports]
+    if {[llength $found] > 0} {
+      set_output_delay -clock $clk_name {*}$port_reference -max $delay $found
+    }
   }
 }
 

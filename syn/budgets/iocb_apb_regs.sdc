@@ -126,126 +126,94 @@ set output_budgets {
   1260 {{cfg_timeout[7]}}
   1261 {{cfg_home_table[40]} {cfg_home_table[41]} {cfg_home_table[43]} {cfg_home_table[44]} {cfg_home_table[45]} {cfg_home_table[47]}}
   1263 {{cfg_home_table[8]} {cfg_home_table[9]} {cfg_home_table[11]} {cfg_home_table[12]} {cfg_home_table[13]} {cfg_home_table[15]}}
-  1433 {{cfg_regions[72]}}
-  1434 {{cfg_default_type[1]}}
-  1438 {{cfg_default_type[0]}}
-  1439 {{cfg_regions[597]}}
-  1440 {{cfg_regions[297]}}
-  1448 {{cfg_regions[147]}}
-  1454 {{cfg_regions[522]}}
-  1458 {{cfg_regions[598]}}
-  1459 {{cfg_regions[372]}}
-  1460 {{cfg_regions[298]}}
-  1462 {{cfg_regions[523]}}
-  1469 {{cfg_regions[373]} {cfg_regions[448]}}
-  1474 {{cfg_regions[222]}}
-  1476 {{cfg_regions[148]} {cfg_regions[447]}}
-  1477 {{cfg_regions[73]} {cfg_regions[223]}}
-  1485 {{cfg_regions[224]}}
-  1525 {{cfg_regions[149]} {cfg_regions[524]}}
-  1552 {{cfg_regions[599]}}
-  1556 {{cfg_regions[299]}}
-  1560 {{cfg_regions[449]}}
-  1562 {{cfg_regions[339]}}
-  1564 {{cfg_regions[560]}}
-  1565 {{cfg_regions[74]}}
-  1566 {{cfg_regions[407]}}
-  1567 {{cfg_regions[528]}}
-  1571 {{cfg_regions[452]}}
-  1573 {{cfg_regions[559]}}
-  1574 {{cfg_regions[258]} {cfg_regions[338]} {cfg_regions[520]}}
-  1575 {{cfg_regions[311]} {cfg_regions[414]} {cfg_regions[521]}}
-  1576 {{cfg_regions[234]}}
-  1577 {{cfg_regions[374]} {cfg_regions[458]} {cfg_regions[519]} {cfg_regions[527]}}
-  1578 {{cfg_regions[310]} {cfg_regions[410]}}
-  1582 {{cfg_regions[27]}}
-  1583 {{cfg_regions[453]}}
-  1584 {{cfg_regions[2]} {cfg_regions[518]}}
-  1585 {{cfg_regions[304]} {cfg_regions[459]} {cfg_regions[461]}}
-  1586 {{cfg_regions[82]} {cfg_regions[188]} {cfg_regions[225]} {cfg_regions[308]} {cfg_regions[483]} {cfg_regions[525]} {cfg_regions[537]}}
-  1587 {{cfg_regions[83]} {cfg_regions[336]} {cfg_regions[337]} {cfg_regions[469]} {cfg_regions[482]}}
-  1588 {{cfg_regions[189]} {cfg_regions[259]} {cfg_regions[462]} {cfg_regions[468]} {cfg_regions[473]} {cfg_regions[484]}}
-  1589 {{cfg_regions[173]} {cfg_regions[254]} {cfg_regions[309]}}
-  1590 {{cfg_regions[84]} {cfg_regions[226]} {cfg_regions[227]} {cfg_regions[257]}}
-  1591 {{cfg_regions[26]} {cfg_regions[306]} {cfg_regions[450]} {cfg_regions[477]}}
-  1592 {{cfg_regions[0]} {cfg_regions[253]} {cfg_regions[307]}}
-  1593 {{cfg_regions[3]} {cfg_regions[247]} {cfg_regions[375]} {cfg_regions[376]} {cfg_regions[409]} {cfg_regions[538]}}
-  1594 {{cfg_regions[113]} {cfg_regions[180]} {cfg_regions[228]} {cfg_regions[283]} {cfg_regions[451]} {cfg_regions[470]}}
-  1595 {{cfg_regions[1]} {cfg_regions[471]} {cfg_regions[515]}}
-  1596 {{cfg_regions[37]} {cfg_regions[284]} {cfg_regions[413]} {cfg_regions[526]}}
-  1597 {{cfg_regions[264]} {cfg_regions[460]} {cfg_regions[488]}}
-  1598 {{cfg_regions[175]} {cfg_regions[319]} {cfg_regions[403]} {cfg_regions[421]} {cfg_regions[476]} {cfg_regions[486]} {cfg_regions[529]}}
-  1599 {{cfg_regions[32]} {cfg_regions[165]} {cfg_regions[178]} {cfg_regions[411]} {cfg_regions[412]} {cfg_regions[479]} {cfg_regions[489]}}
-  1600 {{cfg_regions[36]} {cfg_regions[262]} {cfg_regions[263]}}
-  1601 {{cfg_regions[77]} {cfg_regions[305]} {cfg_regions[404]}}
-  1602 {{cfg_regions[174]} {cfg_regions[261]} {cfg_regions[487]}}
-  1603 {{cfg_regions[5]} {cfg_regions[81]} {cfg_regions[184]} {cfg_regions[316]} {cfg_regions[474]}}
-  1604 {{cfg_regions[150]} {cfg_regions[162]} {cfg_regions[281]} {cfg_regions[300]} {cfg_regions[301]} {cfg_regions[385]} {cfg_regions[506]}}
-  1605 {{cfg_regions[6]} {cfg_regions[111]} {cfg_regions[179]} {cfg_regions[485]}}
-  1606 {{cfg_regions[183]} {cfg_regions[282]} {cfg_regions[463]} {cfg_regions[478]} {cfg_regions[549]}}
-  1607 {{cfg_regions[4]} {cfg_regions[233]} {cfg_regions[386]} {cfg_regions[480]} {cfg_regions[481]}}
-  1608 {{cfg_regions[177]} {cfg_regions[182]} {cfg_regions[332]} {cfg_regions[378]} {cfg_regions[408]} {cfg_regions[457]} {cfg_regions[475]} {cfg_regions[550]}}
-  1609 {{cfg_regions[8]} {cfg_regions[78]} {cfg_regions[86]} {cfg_regions[131]} {cfg_regions[181]} {cfg_regions[320]} {cfg_regions[432]} {cfg_regions[514]} {cfg_regions[572]}}
-  1610 {{cfg_regions[16]} {cfg_regions[38]} {cfg_regions[166]} {cfg_regions[176]} {cfg_regions[383]} {cfg_regions[418]} {cfg_regions[466]} {cfg_regions[467]} {cfg_regions[496]} {cfg_regions[545]}}
-  1611 {{cfg_regions[167]} {cfg_regions[168]} {cfg_regions[169]} {cfg_regions[384]} {cfg_regions[406]} {cfg_regions[424]} {cfg_regions[516]} {cfg_regions[553]}}
-  1612 {{cfg_regions[154]} {cfg_regions[164]} {cfg_regions[248]} {cfg_regions[377]} {cfg_regions[391]} {cfg_regions[456]} {cfg_regions[569]} {cfg_regions[571]}}
-  1613 {{cfg_regions[114]} {cfg_regions[163]} {cfg_regions[422]} {cfg_regions[594]}}
-  1614 {{cfg_regions[33]} {cfg_regions[85]} {cfg_regions[187]} {cfg_regions[260]} {cfg_regions[330]} {cfg_regions[331]} {cfg_regions[426]} {cfg_regions[464]}}
-  1615 {{cfg_regions[104]} {cfg_regions[112]} {cfg_regions[190]} {cfg_regions[256]} {cfg_regions[270]} {cfg_regions[272]} {cfg_regions[381]} {cfg_regions[405]} {cfg_regions[425]} {cfg_regions[427]} {cfg_regions[530]} {cfg_regions[551]}}
-  1616 {{cfg_regions[91]} {cfg_regions[277]} {cfg_regions[328]} {cfg_regions[333]} {cfg_regions[340]} {cfg_regions[396]} {cfg_regions[397]} {cfg_regions[435]} {cfg_regions[455]} {cfg_regions[472]} {cfg_regions[544]} {cfg_regions[547]} {cfg_regions[555]} {cfg_regions[557]} {cfg_regions[561]}}
-  1617 {{cfg_regions[79]} {cfg_regions[276]} {cfg_regions[279]} {cfg_regions[329]} {cfg_regions[343]} {cfg_regions[344]} {cfg_regions[347]} {cfg_regions[387]} {cfg_regions[430]} {cfg_regions[431]} {cfg_regions[454]} {cfg_regions[497]} {cfg_regions[533]} {cfg_regions[595]}}
-  1618 {{cfg_regions[75]} {cfg_regions[103]} {cfg_regions[106]} {cfg_regions[172]} {cfg_regions[186]} {cfg_regions[229]} {cfg_regions[230]} {cfg_regions[231]} {cfg_regions[235]} {cfg_regions[278]} {cfg_regions[280]} {cfg_regions[341]} {cfg_regions[393]} {cfg_regions[400]} {cfg_regions[517]} {cfg_regions[531]} {cfg_regions[552]} {cfg_regions[558]} {cfg_regions[562]} {cfg_regions[564]} {cfg_regions[565]}}
-  1619 {{cfg_regions[35]} {cfg_regions[109]} {cfg_regions[110]} {cfg_regions[170]} {cfg_regions[191]} {cfg_regions[232]} {cfg_regions[245]} {cfg_regions[273]} {cfg_regions[351]} {cfg_regions[398]} {cfg_regions[417]} {cfg_regions[428]} {cfg_regions[429]} {cfg_regions[542]}}
-  1620 {{cfg_regions[9]} {cfg_regions[107]} {cfg_regions[158]} {cfg_regions[249]} {cfg_regions[274]} {cfg_regions[275]} {cfg_regions[325]} {cfg_regions[350]} {cfg_regions[379]} {cfg_regions[395]} {cfg_regions[399]} {cfg_regions[436]} {cfg_regions[490]} {cfg_regions[540]}}
-  1621 {{cfg_regions[34]} {cfg_regions[80]} {cfg_regions[192]} {cfg_regions[236]} {cfg_regions[269]} {cfg_regions[323]} {cfg_regions[348]} {cfg_regions[541]} {cfg_regions[563]} {cfg_regions[566]} {cfg_regions[567]}}
-  1622 {{cfg_regions[40]} {cfg_regions[195]} {cfg_regions[265]} {cfg_regions[394]} {cfg_regions[420]} {cfg_regions[532]} {cfg_regions[539]} {cfg_regions[546]}}
-  1623 {{cfg_regions[7]} {cfg_regions[28]} {cfg_regions[171]} {cfg_regions[255]} {cfg_regions[321]} {cfg_regions[392]} {cfg_regions[402]} {cfg_regions[419]} {cfg_regions[423]} {cfg_regions[433]} {cfg_regions[434]} {cfg_regions[493]} {cfg_regions[494]} {cfg_regions[535]} {cfg_regions[592]}}
-  1624 {{cfg_regions[12]} {cfg_regions[18]} {cfg_regions[20]} {cfg_regions[108]} {cfg_regions[312]} {cfg_regions[346]} {cfg_regions[416]} {cfg_regions[492]} {cfg_regions[534]} {cfg_regions[536]} {cfg_regions[543]}}
-  1625 {{cfg_regions[19]} {cfg_regions[56]} {cfg_regions[59]} {cfg_regions[76]} {cfg_regions[157]} {cfg_regions[322]} {cfg_regions[349]} {cfg_regions[401]} {cfg_regions[568]}}
-  1626 {{cfg_regions[47]} {cfg_regions[57]} {cfg_regions[58]} {cfg_regions[342]} {cfg_regions[345]} {cfg_regions[495]} {cfg_regions[512]}}
-  1627 {{cfg_regions[13]} {cfg_regions[193]} {cfg_regions[207]} {cfg_regions[238]} {cfg_regions[239]} {cfg_regions[415]} {cfg_regions[437]}}
-  1628 {{cfg_regions[42]} {cfg_regions[97]} {cfg_regions[115]} {cfg_regions[159]} {cfg_regions[209]} {cfg_regions[237]} {cfg_regions[240]} {cfg_regions[241]} {cfg_regions[244]} {cfg_regions[267]} {cfg_regions[317]} {cfg_regions[324]} {cfg_regions[438]} {cfg_regions[499]} {cfg_regions[573]} {cfg_regions[591]}}
-  1629 {{cfg_regions[17]} {cfg_regions[44]} {cfg_regions[96]} {cfg_regions[155]} {cfg_regions[185]} {cfg_regions[242]} {cfg_regions[246]} {cfg_regions[302]} {cfg_regions[318]} {cfg_regions[326]} {cfg_regions[335]} {cfg_regions[554]}}
-  1630 {{cfg_regions[14]} {cfg_regions[23]} {cfg_regions[39]} {cfg_regions[43]} {cfg_regions[100]} {cfg_regions[156]} {cfg_regions[205]} {cfg_regions[243]} {cfg_regions[250]} {cfg_regions[271]} {cfg_regions[286]}}
-  1631 {{cfg_regions[10]} {cfg_regions[15]} {cfg_regions[21]} {cfg_regions[99]} {cfg_regions[132]} {cfg_regions[151]} {cfg_regions[206]} {cfg_regions[208]} {cfg_regions[327]} {cfg_regions[334]} {cfg_regions[548]} {cfg_regions[556]} {cfg_regions[586]}}
-  1632 {{cfg_regions[95]} {cfg_regions[98]} {cfg_regions[199]} {cfg_regions[215]} {cfg_regions[218]} {cfg_regions[287]} {cfg_regions[313]} {cfg_regions[439]} {cfg_regions[508]} {cfg_regions[575]}}
-  1633 {{cfg_regions[11]} {cfg_regions[50]} {cfg_regions[288]} {cfg_regions[441]} {cfg_regions[442]} {cfg_regions[445]}}
-  1634 {{cfg_regions[92]} {cfg_regions[194]} {cfg_regions[216]} {cfg_regions[220]} {cfg_regions[221]} {cfg_regions[285]} {cfg_regions[289]} {cfg_regions[303]} {cfg_regions[440]} {cfg_regions[443]}}
-  1635 {{cfg_regions[45]} {cfg_regions[48]} {cfg_regions[123]} {cfg_regions[214]} {cfg_regions[217]} {cfg_regions[444]} {cfg_regions[446]} {cfg_regions[498]}}
-  1636 {{cfg_regions[51]} {cfg_regions[125]} {cfg_regions[290]} {cfg_regions[513]} {cfg_regions[583]} {cfg_regions[584]}}
-  1637 {{cfg_regions[46]} {cfg_regions[124]} {cfg_regions[296]} {cfg_regions[366]}}
-  1638 {{cfg_regions[126]} {cfg_regions[152]} {cfg_regions[352]} {cfg_regions[371]}}
-  1639 {{cfg_regions[211]} {cfg_regions[314]} {cfg_regions[354]} {cfg_regions[357]} {cfg_regions[570]}}
-  1640 {{cfg_regions[24]} {cfg_regions[25]} {cfg_regions[87]} {cfg_regions[153]} {cfg_regions[160]} {cfg_regions[210]} {cfg_regions[212]} {cfg_regions[293]} {cfg_regions[315]} {cfg_regions[353]} {cfg_regions[358]}}
-  1641 {{cfg_regions[22]} {cfg_regions[161]} {cfg_regions[294]} {cfg_regions[295]}}
-  1642 {{cfg_regions[29]} {cfg_regions[101]} {cfg_regions[213]} {cfg_regions[251]} {cfg_regions[356]} {cfg_regions[359]} {cfg_regions[509]}}
-  1643 {{cfg_regions[102]} {cfg_regions[105]} {cfg_regions[116]} {cfg_regions[117]} {cfg_regions[118]} {cfg_regions[196]} {cfg_regions[388]} {cfg_regions[465]} {cfg_regions[500]} {cfg_regions[503]} {cfg_regions[587]} {cfg_regions[588]}}
-  1644 {{cfg_regions[252]} {cfg_regions[268]} {cfg_regions[585]}}
-  1645 {{cfg_regions[62]} {cfg_regions[93]} {cfg_regions[133]} {cfg_regions[134]} {cfg_regions[355]} {cfg_regions[501]} {cfg_regions[502]} {cfg_regions[504]} {cfg_regions[505]}}
-  1646 {{cfg_regions[60]} {cfg_regions[61]} {cfg_regions[94]} {cfg_regions[389]} {cfg_regions[507]} {cfg_regions[589]}}
-  1647 {{cfg_regions[63]} {cfg_regions[65]} {cfg_regions[390]}}
-  1648 {{cfg_regions[30]} {cfg_regions[68]} {cfg_regions[70]} {cfg_regions[122]} {cfg_regions[136]} {cfg_regions[593]} {cfg_regions[596]}}
-  1649 {{cfg_regions[66]} {cfg_regions[71]} {cfg_regions[120]} {cfg_regions[380]} {cfg_regions[382]} {cfg_regions[590]}}
-  1650 {{cfg_regions[64]} {cfg_regions[67]} {cfg_regions[69]} {cfg_regions[88]} {cfg_regions[119]} {cfg_regions[121]} {cfg_regions[139]} {cfg_regions[141]} {cfg_regions[578]}}
-  1651 {{cfg_regions[491]} {cfg_regions[574]} {cfg_regions[576]}}
-  1652 {{cfg_regions[89]} {cfg_regions[140]} {cfg_regions[142]} {cfg_regions[146]} {cfg_regions[577]}}
-  1653 {{cfg_regions[135]} {cfg_regions[510]}}
-  1654 {{cfg_regions[143]} {cfg_regions[145]} {cfg_regions[511]}}
-  1655 {{cfg_regions[52]} {cfg_regions[144]} {cfg_regions[198]} {cfg_regions[201]}}
-  1656 {{cfg_regions[53]} {cfg_regions[55]} {cfg_regions[266]} {cfg_regions[364]} {cfg_regions[365]} {cfg_regions[367]} {cfg_regions[368]}}
-  1657 {{cfg_regions[54]} {cfg_regions[130]} {cfg_regions[203]} {cfg_regions[204]} {cfg_regions[291]} {cfg_regions[292]} {cfg_regions[369]}}
-  1658 {{cfg_regions[197]} {cfg_regions[219]}}
-  1659 {{cfg_regions[202]}}
-  1661 {{cfg_regions[49]} {cfg_regions[127]} {cfg_regions[128]}}
-  1662 {{cfg_regions[129]} {cfg_regions[361]}}
-  1663 {{cfg_regions[360]} {cfg_regions[362]} {cfg_regions[582]}}
-  1665 {{cfg_regions[41]}}
-  1666 {{cfg_regions[581]}}
-  1673 {{cfg_regions[579]}}
-  1677 {{cfg_regions[31]} {cfg_regions[138]}}
-  1680 {{cfg_regions[137]}}
-  1683 {{cfg_regions[90]} {cfg_regions[370]}}
-  1684 {{cfg_regions[200]}}
-  1685 {{cfg_regions[580]}}
-  1687 {{cfg_regions[363]}}
+  1652 {{cfg_default_type[1]} {cfg_regions[72]}}
+  1655 {{cfg_default_type[0]} {cfg_regions[597]}}
+  1656 {{cfg_regions[297]}}
+  1661 {{cfg_regions[147]}}
+  1665 {{cfg_regions[522]}}
+  1668 {{cfg_regions[598]}}
+  1669 {{cfg_regions[372]}}
+  1670 {{cfg_regions[298]} {cfg_regions[523]}}
+  1675 {{cfg_regions[373]} {cfg_regions[448]}}
+  1679 {{cfg_regions[222]}}
+  1680 {{cfg_regions[148]} {cfg_regions[447]}}
+  1681 {{cfg_regions[73]} {cfg_regions[223]}}
+  1685 {{cfg_regions[224]}}
+  1712 {{cfg_regions[149]}}
+  1713 {{cfg_regions[524]}}
+  1731 {{cfg_regions[599]}}
+  1733 {{cfg_regions[299]}}
+  1736 {{cfg_regions[449]}}
+  1737 {{cfg_regions[339]}}
+  1738 {{cfg_regions[560]}}
+  1739 {{cfg_regions[74]} {cfg_regions[407]}}
+  1741 {{cfg_regions[528]}}
+  1742 {{cfg_regions[452]}}
+  1744 {{cfg_regions[338]} {cfg_regions[521]}}
+  1745 {{cfg_regions[258]} {cfg_regions[311]} {cfg_regions[414]} {cfg_regions[519]} {cfg_regions[520]} {cfg_regions[559]}}
+  1747 {{cfg_regions[234]} {cfg_regions[310]} {cfg_regions[374]} {cfg_regions[410]} {cfg_regions[458]} {cfg_regions[527]}}
+  1750 {{cfg_regions[27]} {cfg_regions[453]}}
+  1751 {{cfg_regions[2]} {cfg_regions[518]}}
+  1752 {{cfg_regions[82]} {cfg_regions[188]} {cfg_regions[459]} {cfg_regions[461]} {cfg_regions[483]}}
+  1753 {{cfg_regions[83]} {cfg_regions[259]} {cfg_regions[304]} {cfg_regions[308]} {cfg_regions[336]} {cfg_regions[337]} {cfg_regions[469]} {cfg_regions[473]} {cfg_regions[482]} {cfg_regions[525]} {cfg_regions[537]}}
+  1754 {{cfg_regions[189]} {cfg_regions[225]} {cfg_regions[309]} {cfg_regions[462]} {cfg_regions[468]} {cfg_regions[484]}}
+  1755 {{cfg_regions[84]} {cfg_regions[173]} {cfg_regions[227]} {cfg_regions[254]} {cfg_regions[477]}}
+  1756 {{cfg_regions[26]} {cfg_regions[226]} {cfg_regions[257]}}
+  1757 {{cfg_regions[0]} {cfg_regions[247]} {cfg_regions[253]} {cfg_regions[283]} {cfg_regions[306]} {cfg_regions[307]} {cfg_regions[409]} {cfg_regions[450]}}
+  1758 {{cfg_regions[3]} {cfg_regions[37]} {cfg_regions[113]} {cfg_regions[180]} {cfg_regions[375]} {cfg_regions[376]} {cfg_regions[413]} {cfg_regions[451]} {cfg_regions[470]} {cfg_regions[471]} {cfg_regions[515]} {cfg_regions[538]}}
+  1759 {{cfg_regions[1]} {cfg_regions[228]} {cfg_regions[284]}}
+  1760 {{cfg_regions[165]} {cfg_regions[264]} {cfg_regions[421]} {cfg_regions[476]} {cfg_regions[486]} {cfg_regions[488]} {cfg_regions[526]} {cfg_regions[529]}}
+  1761 {{cfg_regions[175]} {cfg_regions[178]} {cfg_regions[262]} {cfg_regions[263]} {cfg_regions[319]} {cfg_regions[403]} {cfg_regions[411]} {cfg_regions[412]} {cfg_regions[460]} {cfg_regions[479]} {cfg_regions[489]}}
+  1762 {{cfg_regions[32]} {cfg_regions[36]} {cfg_regions[261]}}
+  1763 {{cfg_regions[77]} {cfg_regions[81]} {cfg_regions[184]} {cfg_regions[305]} {cfg_regions[404]} {cfg_regions[487]}}
+  1764 {{cfg_regions[5]} {cfg_regions[174]} {cfg_regions[301]} {cfg_regions[316]} {cfg_regions[385]} {cfg_regions[474]} {cfg_regions[485]} {cfg_regions[506]}}
+  1765 {{cfg_regions[6]} {cfg_regions[111]} {cfg_regions[150]} {cfg_regions[162]} {cfg_regions[281]} {cfg_regions[300]}}
+  1766 {{cfg_regions[179]} {cfg_regions[233]} {cfg_regions[282]} {cfg_regions[478]} {cfg_regions[480]} {cfg_regions[481]} {cfg_regions[549]}}
+  1767 {{cfg_regions[4]} {cfg_regions[86]} {cfg_regions[131]} {cfg_regions[177]} {cfg_regions[183]} {cfg_regions[332]} {cfg_regions[378]} {cfg_regions[386]} {cfg_regions[432]} {cfg_regions[463]} {cfg_regions[550]} {cfg_regions[572]}}
+  1768 {{cfg_regions[166]} {cfg_regions[176]} {cfg_regions[181]} {cfg_regions[182]} {cfg_regions[320]} {cfg_regions[457]} {cfg_regions[475]} {cfg_regions[514]}}
+  1769 {{cfg_regions[8]} {cfg_regions[16]} {cfg_regions[38]} {cfg_regions[78]} {cfg_regions[164]} {cfg_regions[167]} {cfg_regions[168]} {cfg_regions[169]} {cfg_regions[383]} {cfg_regions[384]} {cfg_regions[408]} {cfg_regions[418]} {cfg_regions[466]} {cfg_regions[467]} {cfg_regions[496]} {cfg_regions[516]} {cfg_regions[545]} {cfg_regions[553]} {cfg_regions[569]} {cfg_regions[571]} {cfg_regions[594]}}
+  1770 {{cfg_regions[154]} {cfg_regions[248]} {cfg_regions[330]} {cfg_regions[391]} {cfg_regions[406]} {cfg_regions[424]} {cfg_regions[456]}}
+  1771 {{cfg_regions[85]} {cfg_regions[114]} {cfg_regions[187]} {cfg_regions[270]} {cfg_regions[331]} {cfg_regions[377]} {cfg_regions[422]} {cfg_regions[426]} {cfg_regions[464]} {cfg_regions[530]} {cfg_regions[551]}}
+  1772 {{cfg_regions[112]} {cfg_regions[163]} {cfg_regions[256]} {cfg_regions[272]} {cfg_regions[381]} {cfg_regions[405]} {cfg_regions[425]} {cfg_regions[427]} {cfg_regions[547]} {cfg_regions[562]}}
+  1773 {{cfg_regions[33]} {cfg_regions[79]} {cfg_regions[91]} {cfg_regions[104]} {cfg_regions[190]} {cfg_regions[260]} {cfg_regions[276]} {cfg_regions[277]} {cfg_regions[279]} {cfg_regions[280]} {cfg_regions[328]} {cfg_regions[333]} {cfg_regions[340]} {cfg_regions[347]} {cfg_regions[397]} {cfg_regions[430]} {cfg_regions[435]} {cfg_regions[454]} {cfg_regions[455]} {cfg_regions[497]} {cfg_regions[531]} {cfg_regions[533]} {cfg_regions[544]} {cfg_regions[555]} {cfg_regions[557]} {cfg_regions[561]} {cfg_regions[595]}}
+  1774 {{cfg_regions[106]} {cfg_regions[109]} {cfg_regions[110]} {cfg_regions[186]} {cfg_regions[229]} {cfg_regions[230]} {cfg_regions[235]} {cfg_regions[278]} {cfg_regions[329]} {cfg_regions[343]} {cfg_regions[344]} {cfg_regions[351]} {cfg_regions[379]} {cfg_regions[387]} {cfg_regions[393]} {cfg_regions[396]} {cfg_regions[400]} {cfg_regions[429]} {cfg_regions[431]} {cfg_regions[472]} {cfg_regions[490]} {cfg_regions[517]} {cfg_regions[552]} {cfg_regions[558]} {cfg_regions[565]}}
+  1775 {{cfg_regions[35]} {cfg_regions[75]} {cfg_regions[103]} {cfg_regions[170]} {cfg_regions[172]} {cfg_regions[191]} {cfg_regions[231]} {cfg_regions[232]} {cfg_regions[245]} {cfg_regions[273]} {cfg_regions[275]} {cfg_regions[341]} {cfg_regions[350]} {cfg_regions[395]} {cfg_regions[398]} {cfg_regions[399]} {cfg_regions[417]} {cfg_regions[428]} {cfg_regions[542]} {cfg_regions[563]} {cfg_regions[564]} {cfg_regions[566]}}
+  1776 {{cfg_regions[9]} {cfg_regions[34]} {cfg_regions[40]} {cfg_regions[80]} {cfg_regions[107]} {cfg_regions[158]} {cfg_regions[195]} {cfg_regions[236]} {cfg_regions[249]} {cfg_regions[265]} {cfg_regions[269]} {cfg_regions[274]} {cfg_regions[323]} {cfg_regions[325]} {cfg_regions[348]} {cfg_regions[420]} {cfg_regions[436]} {cfg_regions[532]} {cfg_regions[540]} {cfg_regions[541]} {cfg_regions[567]}}
+  1777 {{cfg_regions[7]} {cfg_regions[18]} {cfg_regions[28]} {cfg_regions[192]} {cfg_regions[255]} {cfg_regions[394]} {cfg_regions[402]} {cfg_regions[419]} {cfg_regions[423]} {cfg_regions[433]} {cfg_regions[434]} {cfg_regions[539]} {cfg_regions[592]}}
+  1778 {{cfg_regions[19]} {cfg_regions[47]} {cfg_regions[59]} {cfg_regions[171]} {cfg_regions[321]} {cfg_regions[346]} {cfg_regions[392]} {cfg_regions[416]} {cfg_regions[492]} {cfg_regions[493]} {cfg_regions[494]} {cfg_regions[535]} {cfg_regions[543]} {cfg_regions[546]} {cfg_regions[568]}}
+  1779 {{cfg_regions[12]} {cfg_regions[20]} {cfg_regions[56]} {cfg_regions[58]} {cfg_regions[76]} {cfg_regions[108]} {cfg_regions[157]} {cfg_regions[209]} {cfg_regions[312]} {cfg_regions[349]} {cfg_regions[401]} {cfg_regions[437]} {cfg_regions[495]} {cfg_regions[512]} {cfg_regions[534]} {cfg_regions[536]}}
+  1780 {{cfg_regions[57]} {cfg_regions[115]} {cfg_regions[207]} {cfg_regions[239]} {cfg_regions[244]} {cfg_regions[267]} {cfg_regions[322]} {cfg_regions[326]} {cfg_regions[342]} {cfg_regions[345]} {cfg_regions[415]} {cfg_regions[591]}}
+  1781 {{cfg_regions[13]} {cfg_regions[42]} {cfg_regions[44]} {cfg_regions[97]} {cfg_regions[193]} {cfg_regions[237]} {cfg_regions[238]} {cfg_regions[240]} {cfg_regions[241]} {cfg_regions[242]} {cfg_regions[286]} {cfg_regions[317]} {cfg_regions[318]} {cfg_regions[324]} {cfg_regions[335]} {cfg_regions[438]} {cfg_regions[499]} {cfg_regions[573]}}
+  1782 {{cfg_regions[10]} {cfg_regions[15]} {cfg_regions[17]} {cfg_regions[21]} {cfg_regions[23]} {cfg_regions[39]} {cfg_regions[43]} {cfg_regions[96]} {cfg_regions[132]} {cfg_regions[151]} {cfg_regions[155]} {cfg_regions[159]} {cfg_regions[205]} {cfg_regions[208]} {cfg_regions[243]} {cfg_regions[246]} {cfg_regions[250]} {cfg_regions[287]} {cfg_regions[302]} {cfg_regions[327]} {cfg_regions[334]} {cfg_regions[554]}}
+  1783 {{cfg_regions[14]} {cfg_regions[50]} {cfg_regions[99]} {cfg_regions[100]} {cfg_regions[156]} {cfg_regions[185]} {cfg_regions[199]} {cfg_regions[206]} {cfg_regions[215]} {cfg_regions[218]} {cfg_regions[221]} {cfg_regions[271]} {cfg_regions[288]} {cfg_regions[439]} {cfg_regions[441]} {cfg_regions[442]} {cfg_regions[508]} {cfg_regions[556]} {cfg_regions[575]} {cfg_regions[586]}}
+  1784 {{cfg_regions[11]} {cfg_regions[95]} {cfg_regions[98]} {cfg_regions[194]} {cfg_regions[216]} {cfg_regions[217]} {cfg_regions[220]} {cfg_regions[313]} {cfg_regions[440]} {cfg_regions[443]} {cfg_regions[445]} {cfg_regions[548]}}
+  1785 {{cfg_regions[45]} {cfg_regions[48]} {cfg_regions[92]} {cfg_regions[123]} {cfg_regions[214]} {cfg_regions[285]} {cfg_regions[289]} {cfg_regions[446]} {cfg_regions[498]} {cfg_regions[513]}}
+  1786 {{cfg_regions[46]} {cfg_regions[51]} {cfg_regions[124]} {cfg_regions[125]} {cfg_regions[290]} {cfg_regions[296]} {cfg_regions[303]} {cfg_regions[366]} {cfg_regions[444]} {cfg_regions[583]} {cfg_regions[584]}}
+  1787 {{cfg_regions[126]} {cfg_regions[152]} {cfg_regions[211]} {cfg_regions[352]} {cfg_regions[371]}}
+  1788 {{cfg_regions[212]} {cfg_regions[293]} {cfg_regions[294]} {cfg_regions[295]} {cfg_regions[314]} {cfg_regions[354]} {cfg_regions[357]} {cfg_regions[358]}}
+  1789 {{cfg_regions[22]} {cfg_regions[24]} {cfg_regions[25]} {cfg_regions[87]} {cfg_regions[153]} {cfg_regions[160]} {cfg_regions[210]} {cfg_regions[315]} {cfg_regions[353]} {cfg_regions[570]}}
+  1790 {{cfg_regions[101]} {cfg_regions[102]} {cfg_regions[105]} {cfg_regions[117]} {cfg_regions[118]} {cfg_regions[161]} {cfg_regions[213]} {cfg_regions[251]} {cfg_regions[356]} {cfg_regions[359]} {cfg_regions[509]} {cfg_regions[587]}}
+  1791 {{cfg_regions[29]} {cfg_regions[116]} {cfg_regions[134]} {cfg_regions[252]} {cfg_regions[268]} {cfg_regions[500]} {cfg_regions[501]} {cfg_regions[503]} {cfg_regions[505]} {cfg_regions[585]} {cfg_regions[588]}}
+  1792 {{cfg_regions[62]} {cfg_regions[93]} {cfg_regions[94]} {cfg_regions[133]} {cfg_regions[196]} {cfg_regions[355]} {cfg_regions[388]} {cfg_regions[465]} {cfg_regions[502]} {cfg_regions[504]}}
+  1793 {{cfg_regions[30]} {cfg_regions[60]} {cfg_regions[61]} {cfg_regions[65]} {cfg_regions[136]} {cfg_regions[389]} {cfg_regions[390]} {cfg_regions[507]} {cfg_regions[589]}}
+  1794 {{cfg_regions[63]} {cfg_regions[68]} {cfg_regions[70]} {cfg_regions[120]} {cfg_regions[121]} {cfg_regions[122]} {cfg_regions[141]} {cfg_regions[593]} {cfg_regions[596]}}
+  1795 {{cfg_regions[66]} {cfg_regions[67]} {cfg_regions[69]} {cfg_regions[71]} {cfg_regions[590]}}
+  1796 {{cfg_regions[64]} {cfg_regions[89]} {cfg_regions[119]} {cfg_regions[139]} {cfg_regions[380]} {cfg_regions[382]} {cfg_regions[574]} {cfg_regions[576]} {cfg_regions[578]}}
+  1797 {{cfg_regions[88]} {cfg_regions[135]} {cfg_regions[140]} {cfg_regions[142]} {cfg_regions[145]} {cfg_regions[146]} {cfg_regions[491]} {cfg_regions[510]} {cfg_regions[577]}}
+  1798 {{cfg_regions[52]} {cfg_regions[143]} {cfg_regions[198]} {cfg_regions[201]} {cfg_regions[511]}}
+  1799 {{cfg_regions[53]} {cfg_regions[54]} {cfg_regions[55]} {cfg_regions[130]} {cfg_regions[144]} {cfg_regions[203]} {cfg_regions[204]} {cfg_regions[364]} {cfg_regions[368]} {cfg_regions[369]}}
+  1800 {{cfg_regions[266]} {cfg_regions[365]} {cfg_regions[367]}}
+  1801 {{cfg_regions[202]} {cfg_regions[291]} {cfg_regions[292]}}
+  1802 {{cfg_regions[127]} {cfg_regions[128]} {cfg_regions[129]} {cfg_regions[197]} {cfg_regions[219]}}
+  1803 {{cfg_regions[361]}}
+  1804 {{cfg_regions[49]} {cfg_regions[360]} {cfg_regions[362]}}
+  1805 {{cfg_regions[582]}}
+  1806 {{cfg_regions[41]} {cfg_regions[581]}}
+  1811 {{cfg_regions[579]}}
+  1814 {{cfg_regions[138]}}
+  1815 {{cfg_regions[31]}}
+  1817 {{cfg_regions[137]}}
+  1818 {{cfg_regions[90]}}
+  1819 {{cfg_regions[200]} {cfg_regions[370]} {cfg_regions[580]}}
+  1821 {{cfg_regions[363]}}
 }

@@ -20,10 +20,10 @@ set input_budgets {
   1286 {{s_r_data[70]} {s_r_data[71]} {s_r_data[72]} {s_r_data[73]} {s_r_data[74]} {s_r_data[75]} {s_r_data[76]} {s_r_data[77]} {s_r_data[78]} {s_r_data[79]} {s_r_data[80]} {s_r_data[81]} {s_r_data[82]} {s_r_data[83]} {s_r_data[84]} {s_r_data[85]} {s_r_data[86]} {s_r_data[87]} {s_r_data[88]} {s_r_data[89]} {s_r_data[90]} {s_r_data[91]} {s_r_data[92]} {s_r_data[93]} {s_r_data[94]} {s_r_data[95]} {s_r_data[96]} {s_r_data[97]} {s_r_data[98]} {s_r_data[99]} {s_r_data[100]} {s_r_data[101]} {s_r_data[102]} {s_r_data[103]} {s_r_data[104]} {s_r_data[105]} {s_r_data[106]} {s_r_data[107]} {s_r_data[108]} {s_r_data[109]}}
   1287 {{s_r_data[0]} {s_r_data[1]} {s_r_data[2]} {s_r_data[3]} {s_r_data[4]} {s_r_data[5]} {s_r_data[6]} {s_r_data[7]} {s_r_data[8]} {s_r_data[9]} {s_r_data[10]} {s_r_data[11]} {s_r_data[12]} {s_r_data[13]} {s_r_data[14]} {s_r_data[15]} {s_r_data[16]} {s_r_data[17]} {s_r_data[18]} {s_r_data[19]} {s_r_data[20]} {s_r_data[21]} {s_r_data[22]} {s_r_data[23]} {s_r_data[24]} {s_r_data[25]} {s_r_data[26]} {s_r_data[27]} {s_r_data[28]} {s_r_data[29]} {s_r_data[30]} {s_r_data[31]} {s_r_data[32]} {s_r_data[33]} {s_r_data[34]} {s_r_data[35]} {s_r_data[36]} {s_r_data[37]} {s_r_data[38]} {s_r_data[39]} {s_r_data[40]} {s_r_data[41]} {s_r_data[42]} {s_r_data[43]} {s_r_data[44]} {s_r_data[45]} {s_r_data[46]} {s_r_data[47]} {s_r_data[48]} {s_r_data[49]} {s_r_data[50]} {s_r_data[51]} {s_r_data[52]} {s_r_data[53]} {s_r_data[54]} {s_r_data[55]} {s_r_data[56]} {s_r_data[57]} {s_r_data[58]} {s_r_data[59]} {s_r_data[60]} {s_r_data[61]} {s_r_data[62]} {s_r_data[63]} {s_r_data[64]} {s_r_data[65]} {s_r_data[66]} {s_r_data[67]} {s_r_data[68]} {s_r_data[69]} {s_r_data[110]} {s_r_data[111]} {s_r_data[112]} {s_r_data[113]} {s_r_data[114]} {s_r_data[115]} {s_r_data[116]} {s_r_data[117]} {s_r_data[119]} {s_r_data[122]} {s_r_data[123]} {s_r_data[124]} {s_r_data[125]} {s_r_data[126]} {s_r_data[127]} {s_r_id[0]} {s_r_id[1]} {s_r_id[2]} {s_r_id[3]} {s_r_id[5]} s_r_poison {s_r_resp[0]} {s_r_resp[1]}}
   1288 {s_r_last}
-  1603 {{aw_map_type[1]}}
-  1615 {{aw_map_type[0]}}
-  1716 {{ar_map_type[0]}}
-  1737 {{ar_map_type[1]}}
+  1632 {{aw_map_type[1]}}
+  1649 {{aw_map_type[0]}}
+  1770 {{ar_map_type[0]}}
+  1797 {{ar_map_type[1]}}
 }
 set output_budgets {
   378 {{m_wkey_rtype[0]}}
@@ -175,75 +175,68 @@ set output_budgets {
   1263 {{m_line_done_mask[15]} {m_line_done_mask[45]} {m_line_done_mask[46]} {m_line_done_mask[52]} {m_line_done_mask[53]}}
   1264 {{m_wline_opcode[3]}}
   1272 {{m_wline_rtype[1]}}
-  1278 {{ar_map_addr[13]}}
   1283 {m_rburst_valid {m_wline_opcode[1]} {m_wline_rtype[0]}}
   1293 {{m_wline_opcode[0]}}
-  1298 {{ar_map_addr[15]} {m_bburst_id[0]}}
+  1298 {{m_bburst_id[0]}}
   1300 {{m_bburst_id[1]} {m_bburst_id[2]} {m_bburst_id[3]} {m_bburst_id[4]} {m_bburst_id[5]}}
-  1301 {{ar_map_addr[14]}}
-  1305 {{ar_map_addr[28]}}
-  1307 {{ar_map_addr[24]} {ar_map_addr[35]}}
   1309 {{m_rburst_id[1]}}
   1310 {{m_rburst_id[2]} {m_rburst_id[4]}}
-  1311 {{ar_map_addr[17]} {ar_map_addr[23]} {ar_map_addr[25]} {ar_map_addr[27]} {m_rburst_id[0]} {m_rburst_id[3]}}
-  1312 {{ar_map_addr[36]}}
+  1311 {{m_rburst_id[0]} {m_rburst_id[3]}}
   1313 {{m_rburst_id[5]}}
-  1315 {{ar_map_addr[16]}}
-  1316 {{ar_map_addr[43]}}
-  1318 {{ar_map_addr[12]}}
-  1319 {{ar_map_addr[26]}}
-  1320 {{ar_map_addr[46]}}
-  1324 {{ar_map_addr[30]} {ar_map_addr[44]}}
-  1325 {{ar_map_addr[32]} {ar_map_addr[33]}}
-  1327 {{ar_map_addr[19]}}
-  1328 {{ar_map_addr[20]} {ar_map_addr[31]} {ar_map_addr[42]}}
-  1329 {{ar_map_addr[22]} {ar_map_addr[34]}}
-  1330 {{ar_map_addr[29]} {ar_map_addr[38]} {ar_map_addr[47]}}
-  1331 {{ar_map_addr[18]} {ar_map_addr[21]} {ar_map_addr[37]} {ar_map_addr[40]} {ar_map_addr[45]}}
-  1332 {{ar_map_addr[39]} {ar_map_addr[41]}}
-  1358 {{aw_map_addr[15]}}
-  1363 {{aw_map_addr[14]}}
-  1367 {{m_wline_line[7]} {m_wline_line[23]}}
-  1368 {{m_wline_line[15]}}
+  1348 {{ar_map_addr[13]}}
+  1363 {{ar_map_addr[15]}}
+  1367 {{ar_map_addr[14]} {m_wline_line[7]} {m_wline_line[23]}}
+  1368 {{ar_map_addr[28]} {ar_map_addr[35]} {m_wline_line[15]}}
   1369 {{m_wline_line[11]} {m_wline_line[19]} {m_wline_line[34]}}
-  1370 {{m_wline_line[18]} {m_wline_line[26]}}
-  1371 {{m_wline_line[38]}}
-  1372 {{m_wline_line[22]} {m_wline_line[30]}}
-  1379 {{aw_map_addr[12]}}
-  1382 {{m_wline_line[9]}}
-  1385 {{aw_map_addr[16]} {aw_map_addr[24]}}
-  1386 {{aw_map_addr[19]}}
+  1370 {{ar_map_addr[24]} {ar_map_addr[27]} {m_wline_line[18]} {m_wline_line[26]}}
+  1371 {{ar_map_addr[17]} {ar_map_addr[36]} {m_wline_line[38]}}
+  1372 {{ar_map_addr[23]} {m_wline_line[22]} {m_wline_line[30]}}
+  1373 {{ar_map_addr[16]}}
+  1374 {{ar_map_addr[25]}}
+  1375 {{ar_map_addr[26]} {ar_map_addr[43]}}
+  1378 {{ar_map_addr[12]} {ar_map_addr[46]}}
+  1380 {{ar_map_addr[30]}}
+  1382 {{ar_map_addr[32]} {ar_map_addr[33]} {ar_map_addr[44]} {m_wline_line[9]}}
+  1384 {{ar_map_addr[42]}}
+  1385 {{ar_map_addr[18]} {ar_map_addr[19]} {ar_map_addr[20]} {ar_map_addr[31]} {ar_map_addr[34]}}
+  1386 {{ar_map_addr[22]} {ar_map_addr[29]} {ar_map_addr[38]} {ar_map_addr[47]}}
+  1387 {{ar_map_addr[21]} {ar_map_addr[37]} {ar_map_addr[40]} {ar_map_addr[45]}}
+  1388 {{ar_map_addr[39]} {ar_map_addr[41]}}
   1389 {{m_wline_line[31]}}
   1390 {{m_wline_line[3]} {m_wline_line[8]} {m_wline_line[39]}}
   1391 {{m_wline_line[6]} {m_wline_line[10]} {m_wline_line[27]}}
   1392 {{m_wline_line[14]} {m_wline_line[35]}}
-  1393 {{aw_map_addr[18]}}
-  1394 {{aw_map_addr[40]}}
-  1395 {{aw_map_addr[25]} {aw_map_addr[43]}}
-  1397 {{aw_map_addr[35]} {aw_map_addr[38]} {aw_map_addr[45]}}
-  1398 {{aw_map_addr[17]} {aw_map_addr[41]}}
-  1399 {{aw_map_addr[44]}}
-  1400 {{aw_map_addr[27]} {aw_map_addr[28]} {aw_map_addr[30]} {aw_map_addr[46]}}
-  1401 {{aw_map_addr[23]} {aw_map_addr[36]}}
-  1403 {{aw_map_addr[13]} {aw_map_addr[39]}}
-  1404 {{aw_map_addr[37]}}
-  1405 {{aw_map_addr[33]} {aw_map_addr[47]}}
-  1406 {{aw_map_addr[22]} {m_wline_line[24]}}
-  1407 {{aw_map_addr[34]} {m_wline_line[28]}}
-  1408 {{aw_map_addr[20]} {aw_map_addr[29]} {m_wline_line[16]} {m_wline_line[32]}}
+  1403 {{aw_map_addr[15]}}
+  1406 {{m_wline_line[24]}}
+  1407 {{m_wline_line[28]}}
+  1408 {{aw_map_addr[14]} {m_wline_line[16]} {m_wline_line[32]}}
   1409 {{m_wline_line[40]}}
   1410 {{m_wline_line[21]} {m_wline_line[29]}}
   1411 {{m_wline_line[20]} {m_wline_line[36]}}
-  1412 {{aw_map_addr[32]}}
-  1413 {{aw_map_addr[21]} {m_wline_line[2]} {m_wline_line[12]} {m_wline_line[17]} {m_wline_line[33]}}
-  1414 {{aw_map_addr[26]} {aw_map_addr[42]} {m_wline_line[41]}}
-  1415 {{aw_map_addr[31]}}
+  1413 {{m_wline_line[2]} {m_wline_line[12]} {m_wline_line[17]} {m_wline_line[33]}}
+  1414 {{m_wline_line[41]}}
   1416 {{m_wline_line[25]} {m_wline_line[37]}}
   1417 {{m_wline_line[13]}}
-  1423 {{m_wline_line[5]}}
+  1419 {{aw_map_addr[12]}}
+  1421 {{aw_map_addr[24]}}
+  1423 {{aw_map_addr[16]} {aw_map_addr[19]} {m_wline_line[5]}}
   1424 {{m_wline_line[1]}}
-  1431 {{m_wline_line[4]}}
-  1435 {{m_wline_line[0]}}
+  1427 {{aw_map_addr[40]} {aw_map_addr[43]}}
+  1428 {{aw_map_addr[18]}}
+  1429 {{aw_map_addr[38]}}
+  1430 {{aw_map_addr[28]} {aw_map_addr[30]}}
+  1431 {{aw_map_addr[25]} {aw_map_addr[35]} {aw_map_addr[45]} {m_wline_line[4]}}
+  1432 {{aw_map_addr[17]} {aw_map_addr[36]} {aw_map_addr[44]}}
+  1433 {{aw_map_addr[27]} {aw_map_addr[41]} {aw_map_addr[46]}}
+  1434 {{aw_map_addr[39]}}
+  1435 {{aw_map_addr[23]} {m_wline_line[0]}}
+  1436 {{aw_map_addr[13]} {aw_map_addr[22]}}
+  1437 {{aw_map_addr[29]} {aw_map_addr[33]} {aw_map_addr[37]}}
+  1438 {{aw_map_addr[34]} {aw_map_addr[47]}}
+  1439 {{aw_map_addr[20]}}
+  1442 {{aw_map_addr[32]}}
+  1443 {{aw_map_addr[21]} {aw_map_addr[26]} {aw_map_addr[42]}}
+  1444 {{aw_map_addr[31]}}
   1471 {m_rline_hold}
   1603 {m_wline_hold}
 }

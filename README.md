@@ -126,14 +126,21 @@ These targets run outside CI:
 - `make synth-<build>` synthesizes a build for ASAP7 with its units kept and
   times it with OpenSTA at the slow corner, and writes the cells, flops,
   macros and worst path of each unit to `build/synth/<build>/report.txt`.
-  `make synth-unit-<build>-<unit>` synthesizes one unit alone with every
-  port budgeted 600 ps (see Microarchitecture, section Timing at 450 MHz).
+  `make synth-unit-<build>-<unit>` synthesizes one unit alone with the port
+  budgets of `syn/budgets`, which `make budgets` derives from the mid
+  netlist so that the two units on every path between units leave room for
+  the wire and the skew between their clock trees (see Microarchitecture,
+  section Budgets between units).
+- `make sta-mid` times the units-kept mid netlist with that wire and skew
+  allowance, setup at WC and hold at BC, and writes the worst paths between
+  units to `build/sta/mid/report.txt`.
 - `make pnr-<unit>` lays out one unit at the build and utilization of its
   row in the Makefile, and `make pnr` lays out every unit in turn. The block
   is laid out unit by unit, every unit at the mid build with its full
   tracker counts, because the mid build alone has about 180,000 cells and
-  each unit has at most 44,330 there (`make synth-mid`). The top holds only
-  the wiring between the units and has no run of its own.
+  each unit has at most 44,330 there (`make synth-mid`). Each run uses the
+  unit's port budgets. The top holds only the wiring between the units and
+  has no run of its own.
   `syn/pnr_report.sh` fails a run on an unrouted net, a DRC violation,
   negative setup or hold slack at WC or BC, or a missing or stale report
   (see Microarchitecture, section Layout).
