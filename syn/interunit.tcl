@@ -181,10 +181,32 @@ report_checks -path_delay $check -through $through_pins -format full -digits 1
 # UNIT BUDGETS
 # Each crossing's slack is split in half between the driving and the
 # receiving unit, and the allowance for the wire and the skew between the
-# trees is added on the receiving side. A clockless unit only passes a path
-# on between two other units, so its inputs take no skew and the path's
-# slack is split in thirds, the first at the crossing into it and the second
-# at the crossing out of it. No budget goes below the floor.
+# trees is added on the receiving side. A unit that passes a path on to
+# another unit without a flop gets a third of the crossing's slack on each
+# side, so that the three units on such a path share its slack. The address
+# map has no flops at all, so its inputs take no skew. A unit with flops
+# takes the skew on every input, and a path through it is charged the skew
+# twice. No budget goes below the floor.
+proc passes_on {unit loads} {
+  foreach endpoint [get_fanout -from $loads -endpoints_only -flat] {
+    set end_unit [pin_unit $endpoint]
+    if {$end_unit ne $unit && $end_unit ne "block"} {
+      return 1
+    }
+  }
+  return 0
+}
+
+proc passed_on {unit driver} {
+  foreach startpoint [get_fanin -to $driver -startpoints_only -flat] {
+    set start_unit [pin_unit $startpoint]
+    if {$start_unit ne $unit && $start_unit ne "block"} {
+      return 1
+    }
+  }
+  return 0
+}
+
 proc pin_arrival {pin} {
   set arrival {}
   foreach edge {rise fall} {
@@ -233,6 +255,7 @@ proc write_budgets {directory} {
     set net_name [get_full_name $net]
     set hier_pins [get_pins -quiet -of_objects $net -filter "is_hierarchical == 1"]
     set arrival [pin_arrival $driver]
+    set driver_passes [expr {$driver_unit ne "block" && [passed_on $driver_unit $driver]}]
     set worst ""
     dict for {unit loads} $loads_by_unit {
       if {$unit eq "block"} {
@@ -255,7 +278,7 @@ proc write_budgets {directory} {
         continue
       }
       set skew [expr {$unit in $clockless_units ? 0 : $unit_skew}]
-      set kept [expr {$unit in $clockless_units ? 1 / 3.0 : $driver_unit in $clockless_units ? 2 / 3.0 : 0.5}]
+      set kept [expr {(3 - [passes_on $unit $loads] + $driver_passes) / 6.0}]
       raise_budget input_budgets $unit $port [expr {$arrival + $wire_delay + $skew + $kept * $slack}]
       set output_delay [expr {$clk_period - $arrival - $kept * $slack}]
       set worst [expr {$worst eq "" ? $output_delay : max($worst, $output_delay)}]

@@ -14,23 +14,23 @@ set input_budgets {
   1130 {{wt_busy[13]}}
   1158 {{bar_alloc_bidx[3]}}
   1159 {{bar_alloc_bidx[0]} {bar_alloc_bidx[1]} {bar_alloc_bidx[2]}}
-  1160 {{wt_alloc_index[1]}}
-  1169 {{wt_alloc_index[0]}}
-  1171 {{wt_alloc_index[3]}}
-  1174 {{wt_alloc_index[2]}}
-  1212 {{wt_alloc_rtype[1]}}
-  1230 {{wt_alloc_rtype[0]}}
-  1251 {{rt_alloc_index[1]} {rt_alloc_index[3]}}
-  1252 {{rt_alloc_index[0]} {rt_alloc_index[2]} {rt_alloc_index[4]}}
   1255 {{wt_retire_index[1]}}
   1258 {{wt_retire_index[3]}}
   1266 {{rt_alloc_rtype[1]}}
-  1286 {rt_alloc_valid}
   1287 {{rt_alloc_rtype[0]}}
   1296 {{wt_retire_index[0]}}
   1308 {{wt_retire_index[2]}}
-  1343 {wt_alloc_valid}
-  1523 {wt_retire_valid}
+  1427 {{wt_alloc_index[1]}}
+  1438 {{wt_alloc_index[0]}}
+  1439 {{wt_alloc_index[3]}}
+  1445 {{wt_alloc_index[2]}}
+  1485 {{wt_alloc_rtype[1]}}
+  1499 {{wt_alloc_rtype[0]}}
+  1527 {rt_alloc_valid}
+  1541 {{rt_alloc_index[0]} {rt_alloc_index[1]} {rt_alloc_index[3]} {rt_alloc_index[4]}}
+  1542 {{rt_alloc_index[2]}}
+  1558 {wt_alloc_valid}
+  1619 {wt_retire_valid}
 }
 set output_budgets {
   1110 {{wt_barrier_blocked[0]} {wt_barrier_blocked[1]} {wt_barrier_blocked[2]} {wt_barrier_blocked[3]} {wt_barrier_blocked[4]} {wt_barrier_blocked[5]} {wt_barrier_blocked[6]} {wt_barrier_blocked[7]} {wt_barrier_blocked[8]} {wt_barrier_blocked[9]} {wt_barrier_blocked[10]} {wt_barrier_blocked[11]} {wt_barrier_blocked[12]} {wt_barrier_blocked[13]} {wt_barrier_blocked[14]} {wt_barrier_blocked[15]}}

@@ -120,7 +120,7 @@ set input_budgets {
   1149 {{rt_alloc_line[12]}}
   1152 {{rt_alloc_opcode[3]}}
   1155 {{rt_alloc_line[9]}}
-  1160 {{rt_alloc_index[1]} rt_alloc_order_point}
+  1160 {rt_alloc_order_point}
   1161 {{rt_alloc_opcode[2]}}
   1162 {{rdata_read_beat[0]}}
   1163 {{rdata_read_beat[1]}}
@@ -129,14 +129,13 @@ set input_budgets {
   1169 {{rt_alloc_line[27]} s_rdat_poison}
   1170 {{s_rdat_error[1]}}
   1172 {{rt_alloc_opcode[1]}}
-  1174 {{rt_alloc_index[0]}}
   1177 {{rt_alloc_line[23]}}
   1179 {{rt_alloc_line[19]} {rt_alloc_line[31]}}
   1180 {{rt_alloc_line[39]}}
   1182 {{rt_alloc_line[35]}}
   1185 {{rt_alloc_opcode[0]}}
-  1189 {{rdata_read_index[3]} {rt_alloc_index[3]}}
-  1191 {{rt_alloc_index[2]} {rt_alloc_index[4]} {rt_alloc_rtype[1]} rt_alloc_valid}
+  1189 {{rdata_read_index[3]}}
+  1191 {{rt_alloc_rtype[1]}}
   1193 {rt_alloc_may_issue}
   1196 {{s_rdat_data[0]} {s_rdat_data[1]} {s_rdat_data[2]} {s_rdat_data[3]} {s_rdat_data[4]} {s_rdat_data[5]} {s_rdat_data[6]} {s_rdat_data[7]} {s_rdat_data[8]} {s_rdat_data[9]} {s_rdat_data[10]} {s_rdat_data[11]} {s_rdat_data[12]} {s_rdat_data[13]} {s_rdat_data[14]} {s_rdat_data[15]} {s_rdat_data[16]} {s_rdat_data[17]} {s_rdat_data[18]} {s_rdat_data[19]} {s_rdat_data[20]} {s_rdat_data[21]} {s_rdat_data[22]} {s_rdat_data[23]} {s_rdat_data[24]} {s_rdat_data[25]} {s_rdat_data[26]} {s_rdat_data[27]} {s_rdat_data[28]} {s_rdat_data[29]} {s_rdat_data[30]} {s_rdat_data[31]} {s_rdat_data[32]} {s_rdat_data[33]} {s_rdat_data[34]} {s_rdat_data[35]} {s_rdat_data[36]} {s_rdat_data[37]} {s_rdat_data[38]} {s_rdat_data[39]} {s_rdat_data[40]} {s_rdat_data[41]} {s_rdat_data[42]} {s_rdat_data[43]} {s_rdat_data[44]} {s_rdat_data[45]} {s_rdat_data[46]} {s_rdat_data[47]} {s_rdat_data[48]} {s_rdat_data[49]} {s_rdat_data[50]} {s_rdat_data[51]} {s_rdat_data[52]} {s_rdat_data[53]} {s_rdat_data[54]} {s_rdat_data[55]} {s_rdat_data[56]} {s_rdat_data[57]} {s_rdat_data[58]} {s_rdat_data[59]} {s_rdat_data[60]} {s_rdat_data[61]} {s_rdat_data[62]} {s_rdat_data[63]} {s_rdat_data[64]} {s_rdat_data[65]} {s_rdat_data[66]} {s_rdat_data[67]} {s_rdat_data[68]} {s_rdat_data[69]} {s_rdat_data[70]} {s_rdat_data[71]} {s_rdat_data[72]} {s_rdat_data[73]} {s_rdat_data[74]} {s_rdat_data[75]} {s_rdat_data[76]} {s_rdat_data[77]} {s_rdat_data[78]} {s_rdat_data[79]} {s_rdat_data[80]} {s_rdat_data[81]} {s_rdat_data[82]} {s_rdat_data[83]} {s_rdat_data[84]} {s_rdat_data[85]} {s_rdat_data[86]} {s_rdat_data[87]} {s_rdat_data[88]} {s_rdat_data[89]} {s_rdat_data[90]} {s_rdat_data[91]} {s_rdat_data[92]} {s_rdat_data[93]} {s_rdat_data[94]} {s_rdat_data[95]} {s_rdat_data[96]} {s_rdat_data[97]} {s_rdat_data[98]} {s_rdat_data[99]} {s_rdat_data[100]} {s_rdat_data[101]} {s_rdat_data[102]} {s_rdat_data[103]} {s_rdat_data[104]} {s_rdat_data[105]} {s_rdat_data[106]} {s_rdat_data[107]} {s_rdat_data[108]} {s_rdat_data[109]} {s_rdat_data[110]} {s_rdat_data[111]} {s_rdat_data[112]} {s_rdat_data[113]} {s_rdat_data[114]} {s_rdat_data[115]} {s_rdat_data[116]} {s_rdat_data[117]} {s_rdat_data[118]} {s_rdat_data[119]} {s_rdat_data[120]} {s_rdat_data[121]} {s_rdat_data[122]} {s_rdat_data[123]} {s_rdat_data[124]} {s_rdat_data[125]} {s_rdat_data[126]} {s_rdat_data[127]} {s_rdat_data[128]} {s_rdat_data[129]} {s_rdat_data[130]} {s_rdat_data[131]} {s_rdat_data[132]} {s_rdat_data[133]} {s_rdat_data[134]} {s_rdat_data[135]} {s_rdat_data[136]} {s_rdat_data[137]} {s_rdat_data[138]} {s_rdat_data[139]} {s_rdat_data[140]} {s_rdat_data[141]} {s_rdat_data[142]} {s_rdat_data[143]} {s_rdat_data[144]} {s_rdat_data[145]} {s_rdat_data[146]} {s_rdat_data[147]} {s_rdat_data[148]} {s_rdat_data[149]} {s_rdat_data[150]} {s_rdat_data[151]} {s_rdat_data[152]} {s_rdat_data[153]} {s_rdat_data[154]} {s_rdat_data[155]} {s_rdat_data[156]} {s_rdat_data[157]} {s_rdat_data[158]} {s_rdat_data[159]} {s_rdat_data[160]} {s_rdat_data[161]} {s_rdat_data[162]} {s_rdat_data[163]} {s_rdat_data[164]} {s_rdat_data[165]} {s_rdat_data[166]} {s_rdat_data[167]} {s_rdat_data[168]} {s_rdat_data[169]} {s_rdat_data[170]} {s_rdat_data[171]} {s_rdat_data[172]} {s_rdat_data[173]} {s_rdat_data[174]} {s_rdat_data[175]} {s_rdat_data[176]} {s_rdat_data[177]} {s_rdat_data[178]} {s_rdat_data[179]} {s_rdat_data[180]} {s_rdat_data[181]} {s_rdat_data[182]} {s_rdat_data[183]} {s_rdat_data[184]} {s_rdat_data[185]} {s_rdat_data[186]} {s_rdat_data[187]} {s_rdat_data[188]} {s_rdat_data[189]} {s_rdat_data[190]} {s_rdat_data[191]} {s_rdat_data[192]} {s_rdat_data[193]} {s_rdat_data[194]} {s_rdat_data[195]} {s_rdat_data[196]} {s_rdat_data[197]} {s_rdat_data[198]} {s_rdat_data[199]} {s_rdat_data[200]} {s_rdat_data[201]} {s_rdat_data[202]} {s_rdat_data[203]} {s_rdat_data[204]} {s_rdat_data[205]} {s_rdat_data[206]} {s_rdat_data[207]} {s_rdat_data[208]} {s_rdat_data[209]} {s_rdat_data[210]} {s_rdat_data[211]} {s_rdat_data[212]} {s_rdat_data[213]} {s_rdat_data[214]} {s_rdat_data[215]} {s_rdat_data[216]} {s_rdat_data[217]} {s_rdat_data[218]} {s_rdat_data[219]} {s_rdat_data[220]} {s_rdat_data[221]} {s_rdat_data[222]} {s_rdat_data[223]} {s_rdat_data[224]} {s_rdat_data[225]} {s_rdat_data[226]} {s_rdat_data[227]} {s_rdat_data[228]} {s_rdat_data[229]} {s_rdat_data[230]} {s_rdat_data[231]} {s_rdat_data[232]} {s_rdat_data[233]} {s_rdat_data[234]} {s_rdat_data[235]} {s_rdat_data[236]} {s_rdat_data[237]} {s_rdat_data[238]} {s_rdat_data[239]} {s_rdat_data[240]} {s_rdat_data[241]} {s_rdat_data[242]} {s_rdat_data[243]} {s_rdat_data[244]} {s_rdat_data[245]} {s_rdat_data[246]} {s_rdat_data[247]} {s_rdat_data[248]} {s_rdat_data[249]} {s_rdat_data[250]} {s_rdat_data[251]} {s_rdat_data[252]} {s_rdat_data[253]} {s_rdat_data[254]} {s_rdat_data[255]} {s_rdat_data[256]} {s_rdat_data[257]} {s_rdat_data[258]} {s_rdat_data[259]} {s_rdat_data[260]} {s_rdat_data[261]} {s_rdat_data[262]} {s_rdat_data[263]} {s_rdat_data[264]} {s_rdat_data[265]} {s_rdat_data[266]} {s_rdat_data[267]} {s_rdat_data[268]} {s_rdat_data[269]} {s_rdat_data[270]} {s_rdat_data[271]} {s_rdat_data[272]} {s_rdat_data[273]} {s_rdat_data[274]} {s_rdat_data[275]} {s_rdat_data[276]} {s_rdat_data[277]} {s_rdat_data[278]} {s_rdat_data[279]} {s_rdat_data[280]} {s_rdat_data[281]} {s_rdat_data[282]} {s_rdat_data[283]} {s_rdat_data[284]} {s_rdat_data[285]} {s_rdat_data[286]} {s_rdat_data[287]} {s_rdat_data[288]} {s_rdat_data[289]} {s_rdat_data[290]} {s_rdat_data[291]} {s_rdat_data[292]} {s_rdat_data[293]} {s_rdat_data[294]} {s_rdat_data[295]} {s_rdat_data[296]} {s_rdat_data[297]} {s_rdat_data[298]} {s_rdat_data[299]} {s_rdat_data[300]} {s_rdat_data[301]} {s_rdat_data[302]} {s_rdat_data[303]} {s_rdat_data[304]} {s_rdat_data[305]} {s_rdat_data[306]} {s_rdat_data[307]} {s_rdat_data[308]} {s_rdat_data[309]} {s_rdat_data[310]} {s_rdat_data[311]} {s_rdat_data[312]} {s_rdat_data[313]} {s_rdat_data[314]} {s_rdat_data[315]} {s_rdat_data[316]} {s_rdat_data[317]} {s_rdat_data[318]} {s_rdat_data[319]} {s_rdat_data[320]} {s_rdat_data[321]} {s_rdat_data[322]} {s_rdat_data[323]} {s_rdat_data[324]} {s_rdat_data[325]} {s_rdat_data[326]} {s_rdat_data[327]} {s_rdat_data[328]} {s_rdat_data[329]} {s_rdat_data[330]} {s_rdat_data[331]} {s_rdat_data[332]} {s_rdat_data[333]} {s_rdat_data[334]} {s_rdat_data[335]} {s_rdat_data[336]} {s_rdat_data[337]} {s_rdat_data[338]} {s_rdat_data[339]} {s_rdat_data[340]} {s_rdat_data[341]} {s_rdat_data[342]} {s_rdat_data[343]} {s_rdat_data[344]} {s_rdat_data[345]} {s_rdat_data[346]} {s_rdat_data[347]} {s_rdat_data[348]} {s_rdat_data[349]} {s_rdat_data[350]} {s_rdat_data[351]} {s_rdat_data[352]} {s_rdat_data[353]} {s_rdat_data[354]} {s_rdat_data[355]} {s_rdat_data[356]} {s_rdat_data[357]} {s_rdat_data[358]} {s_rdat_data[359]} {s_rdat_data[360]} {s_rdat_data[361]} {s_rdat_data[362]} {s_rdat_data[363]} {s_rdat_data[364]} {s_rdat_data[365]} {s_rdat_data[366]} {s_rdat_data[367]} {s_rdat_data[368]} {s_rdat_data[369]} {s_rdat_data[370]} {s_rdat_data[371]} {s_rdat_data[372]} {s_rdat_data[373]} {s_rdat_data[374]} {s_rdat_data[375]} {s_rdat_data[376]} {s_rdat_data[377]} {s_rdat_data[378]} {s_rdat_data[379]} {s_rdat_data[380]} {s_rdat_data[381]} {s_rdat_data[382]} {s_rdat_data[383]} {s_rdat_data[384]} {s_rdat_data[385]} {s_rdat_data[386]} {s_rdat_data[387]} {s_rdat_data[388]} {s_rdat_data[389]} {s_rdat_data[390]} {s_rdat_data[391]} {s_rdat_data[392]} {s_rdat_data[393]} {s_rdat_data[394]} {s_rdat_data[395]} {s_rdat_data[396]} {s_rdat_data[397]} {s_rdat_data[398]} {s_rdat_data[399]} {s_rdat_data[400]} {s_rdat_data[401]} {s_rdat_data[402]} {s_rdat_data[403]} {s_rdat_data[404]} {s_rdat_data[405]} {s_rdat_data[406]} {s_rdat_data[407]} {s_rdat_data[408]} {s_rdat_data[409]} {s_rdat_data[410]} {s_rdat_data[411]} {s_rdat_data[412]} {s_rdat_data[413]} {s_rdat_data[414]} {s_rdat_data[415]} {s_rdat_data[416]} {s_rdat_data[417]} {s_rdat_data[418]} {s_rdat_data[419]} {s_rdat_data[420]} {s_rdat_data[421]} {s_rdat_data[422]} {s_rdat_data[423]} {s_rdat_data[424]} {s_rdat_data[425]} {s_rdat_data[426]} {s_rdat_data[427]} {s_rdat_data[428]} {s_rdat_data[429]} {s_rdat_data[430]} {s_rdat_data[431]} {s_rdat_data[432]} {s_rdat_data[433]} {s_rdat_data[434]} {s_rdat_data[435]} {s_rdat_data[436]} {s_rdat_data[437]} {s_rdat_data[438]} {s_rdat_data[439]} {s_rdat_data[440]} {s_rdat_data[441]} {s_rdat_data[442]} {s_rdat_data[443]} {s_rdat_data[444]} {s_rdat_data[445]} {s_rdat_data[446]} {s_rdat_data[447]} {s_rdat_data[448]} {s_rdat_data[449]} {s_rdat_data[450]} {s_rdat_data[451]} {s_rdat_data[452]} {s_rdat_data[453]} {s_rdat_data[454]} {s_rdat_data[455]} {s_rdat_data[456]} {s_rdat_data[457]} {s_rdat_data[458]} {s_rdat_data[459]} {s_rdat_data[460]} {s_rdat_data[461]} {s_rdat_data[462]} {s_rdat_data[463]} {s_rdat_data[464]} {s_rdat_data[465]} {s_rdat_data[466]} {s_rdat_data[467]} {s_rdat_data[468]} {s_rdat_data[469]} {s_rdat_data[470]} {s_rdat_data[471]} {s_rdat_data[472]} {s_rdat_data[473]} {s_rdat_data[474]} {s_rdat_data[475]} {s_rdat_data[476]} {s_rdat_data[477]} {s_rdat_data[478]} {s_rdat_data[479]} {s_rdat_data[480]} {s_rdat_data[481]} {s_rdat_data[482]} {s_rdat_data[483]} {s_rdat_data[484]} {s_rdat_data[485]} {s_rdat_data[486]} {s_rdat_data[487]} {s_rdat_data[488]} {s_rdat_data[489]} {s_rdat_data[490]} {s_rdat_data[491]} {s_rdat_data[492]} {s_rdat_data[493]} {s_rdat_data[494]} {s_rdat_data[495]} {s_rdat_data[496]} {s_rdat_data[497]} {s_rdat_data[498]} {s_rdat_data[499]} {s_rdat_data[500]} {s_rdat_data[501]} {s_rdat_data[502]} {s_rdat_data[503]} {s_rdat_data[504]} {s_rdat_data[505]} {s_rdat_data[506]} {s_rdat_data[507]} {s_rdat_data[508]} {s_rdat_data[509]} {s_rdat_data[510]} {s_rdat_data[511]}}
   1198 {{rt_alloc_wt_index[2]}}
@@ -152,7 +151,6 @@ set input_budgets {
   1288 {m_atomic_done_ready}
   1290 {rt_alloc_nosnoop}
   1295 {{rt_alloc_mask[0]} {rt_alloc_mask[1]} {rt_alloc_mask[2]} {rt_alloc_mask[63]}}
-  1299 {rdata_read_valid}
   1300 {m_rreq_ready}
   1304 {{rt_alloc_id[5]} {rt_alloc_tag[6]} {rt_alloc_tag[7]} {rt_alloc_tag[8]} {rt_alloc_tag[9]} {rt_alloc_tag[10]} {rt_alloc_tag[11]} {rt_alloc_tag[12]} {rt_alloc_tag[13]} {rt_alloc_tag[15]}}
   1305 {{rt_alloc_tag[14]}}
@@ -162,19 +160,23 @@ set input_budgets {
   1335 {{atomic_sent_line[38]} {atomic_sent_line[39]}}
   1348 {{atomic_sent_line[0]} {atomic_sent_line[1]} {atomic_sent_line[2]} {atomic_sent_line[3]} {atomic_sent_line[4]} {atomic_sent_line[5]} {atomic_sent_line[6]} {atomic_sent_line[7]} {atomic_sent_line[8]} {atomic_sent_line[9]} {atomic_sent_line[10]} {atomic_sent_line[11]} {atomic_sent_line[12]} {atomic_sent_line[13]} {atomic_sent_line[14]} {atomic_sent_line[15]} {atomic_sent_line[16]} {atomic_sent_line[17]} {atomic_sent_line[18]} {atomic_sent_line[19]} {atomic_sent_line[20]} {atomic_sent_line[21]} {atomic_sent_line[22]} {atomic_sent_line[23]} {atomic_sent_line[24]} {atomic_sent_line[25]} {atomic_sent_line[26]} {atomic_sent_line[27]} {atomic_sent_line[28]} {atomic_sent_line[29]} {atomic_sent_line[40]} {atomic_sent_line[41]}}
   1390 {{atomic_sent_line[30]} {atomic_sent_line[31]} {atomic_sent_line[32]} {atomic_sent_line[33]} {atomic_sent_line[34]} {atomic_sent_line[35]} {atomic_sent_line[36]} {atomic_sent_line[37]}}
+  1401 {rt_alloc_valid}
   1409 {atomic_bsent_valid}
-  1459 {{wt_commit_line[4]}}
-  1460 {{wt_commit_line[2]}}
+  1419 {{rt_alloc_index[1]}}
+  1437 {{rt_alloc_index[0]}}
+  1459 {{rt_alloc_index[2]} {rt_alloc_index[3]} {wt_commit_line[4]}}
+  1460 {{rt_alloc_index[4]} {wt_commit_line[2]}}
   1466 {{wt_commit_line[1]} {wt_commit_line[15]}}
   1468 {{wt_commit_line[9]} {wt_commit_line[10]} {wt_commit_line[12]} {wt_commit_line[19]} {wt_commit_line[21]} {wt_commit_line[22]} {wt_commit_line[25]} {wt_commit_line[26]} {wt_commit_line[29]}}
   1469 {{wt_commit_line[5]} {wt_commit_line[13]} {wt_commit_line[18]} {wt_commit_line[30]} {wt_commit_line[40]}}
   1470 {{wt_commit_line[0]} {wt_commit_line[3]} {wt_commit_line[6]} {wt_commit_line[7]} {wt_commit_line[11]} {wt_commit_line[14]} {wt_commit_line[16]} {wt_commit_line[23]} {wt_commit_line[24]} {wt_commit_line[27]} {wt_commit_line[28]} {wt_commit_line[33]} {wt_commit_line[34]} {wt_commit_line[36]} {wt_commit_line[37]} {wt_commit_line[39]}}
   1471 {{wt_commit_line[8]} {wt_commit_line[17]} {wt_commit_line[20]} {wt_commit_line[31]} {wt_commit_line[41]}}
   1472 {{wt_commit_line[32]} {wt_commit_line[35]} {wt_commit_line[38]}}
-  1542 {{snp_mark[0]} {snp_mark[31]}}
-  1567 {{snp_mark[1]} {snp_mark[2]} {snp_mark[3]} {snp_mark[4]} {snp_mark[5]} {snp_mark[6]} {snp_mark[7]} {snp_mark[8]} {snp_mark[9]} {snp_mark[10]} {snp_mark[11]} {snp_mark[12]} {snp_mark[13]} {snp_mark[14]} {snp_mark[15]} {snp_mark[16]} {snp_mark[17]} {snp_mark[18]} {snp_mark[19]} {snp_mark[20]} {snp_mark[21]} {snp_mark[22]} {snp_mark[23]} {snp_mark[24]} {snp_mark[25]} {snp_mark[26]} {snp_mark[27]} {snp_mark[28]} {snp_mark[29]} {snp_mark[30]}}
-  1579 {wt_commit_valid}
-  1592 {atomic_sent_valid}
+  1550 {rdata_read_valid}
+  1684 {atomic_sent_valid}
+  1705 {{snp_mark[0]} {snp_mark[31]}}
+  1721 {{snp_mark[1]} {snp_mark[2]} {snp_mark[3]} {snp_mark[4]} {snp_mark[5]} {snp_mark[6]} {snp_mark[7]} {snp_mark[8]} {snp_mark[9]} {snp_mark[10]} {snp_mark[11]} {snp_mark[12]} {snp_mark[13]} {snp_mark[14]} {snp_mark[15]} {snp_mark[16]} {snp_mark[17]} {snp_mark[18]} {snp_mark[19]} {snp_mark[20]} {snp_mark[21]} {snp_mark[22]} {snp_mark[23]} {snp_mark[24]} {snp_mark[25]} {snp_mark[26]} {snp_mark[27]} {snp_mark[28]} {snp_mark[29]} {snp_mark[30]}}
+  1748 {wt_commit_valid}
 }
 set output_budgets {
   986 {{rdata_read_data[14]} {rdata_read_data[15]} {rdata_read_data[16]} {rdata_read_data[17]} {rdata_read_data[18]} {rdata_read_data[19]} {rdata_read_data[20]} {rdata_read_data[21]} {rdata_read_data[22]} {rdata_read_data[23]} {rdata_read_data[24]} {rdata_read_data[25]} {rdata_read_data[26]} {rdata_read_data[27]} {rdata_read_data[28]} {rdata_read_data[29]} {rdata_read_data[30]} {rdata_read_data[31]} {rdata_read_data[32]} {rdata_read_data[33]} {rdata_read_data[34]} {rdata_read_data[35]} {rdata_read_data[36]} {rdata_read_data[37]} {rdata_read_data[38]} {rdata_read_data[39]} {rdata_read_data[40]} {rdata_read_data[41]} {rdata_read_data[42]} {rdata_read_data[43]} {rdata_read_data[44]} {rdata_read_data[45]} {rdata_read_data[46]} {rdata_read_data[47]} {rdata_read_data[48]} {rdata_read_data[49]} {rdata_read_data[50]} {rdata_read_data[51]} {rdata_read_data[52]} {rdata_read_data[53]} {rdata_read_data[54]} {rdata_read_data[55]} {rdata_read_data[56]} {rdata_read_data[57]} {rdata_read_data[58]} {rdata_read_data[59]} {rdata_read_data[60]} {rdata_read_data[61]} {rdata_read_data[62]} {rdata_read_data[63]} {rdata_read_data[64]} {rdata_read_data[65]} {rdata_read_data[66]} {rdata_read_data[67]} {rdata_read_data[68]} {rdata_read_data[69]} {rdata_read_data[70]} {rdata_read_data[71]} {rdata_read_data[72]} {rdata_read_data[73]} {rdata_read_data[74]} {rdata_read_data[75]} {rdata_read_data[76]} {rdata_read_data[77]} {rdata_read_data[78]} {rdata_read_data[79]} {rdata_read_data[80]} {rdata_read_data[81]} {rdata_read_data[82]} {rdata_read_data[83]} {rdata_read_data[84]} {rdata_read_data[85]} {rdata_read_data[86]} {rdata_read_data[87]} {rdata_read_data[88]} {rdata_read_data[89]} {rdata_read_data[90]} {rdata_read_data[91]} {rdata_read_data[92]} {rdata_read_data[93]} {rdata_read_data[94]} {rdata_read_data[95]} {rdata_read_data[96]} {rdata_read_data[97]} {rdata_read_data[98]} {rdata_read_data[99]} {rdata_read_data[100]} {rdata_read_data[101]} {rdata_read_data[102]} {rdata_read_data[103]} {rdata_read_data[104]} {rdata_read_data[105]} {rdata_read_data[106]} {rdata_read_data[107]} {rdata_read_data[108]} {rdata_read_data[109]} {rdata_read_data[110]} {rdata_read_data[111]} {rdata_read_data[112]} {rdata_read_data[113]} {rdata_read_data[114]} {rdata_read_data[115]} {rdata_read_data[116]} {rdata_read_data[117]} {rdata_read_data[118]} {rdata_read_data[119]} {rdata_read_data[120]} {rdata_read_data[121]} {rdata_read_data[122]} {rdata_read_data[123]}}
@@ -276,42 +278,41 @@ set output_budgets {
   1255 {{m_atomic_done_index[1]}}
   1257 {m_atomic_done_valid}
   1269 {rt_device_done_valid}
-  1275 {{m_rreq_index[1]} {rt_watched[0]} {rt_watched[1]} {rt_watched[2]} {rt_watched[3]} {rt_watched[4]} {rt_watched[5]} {rt_watched[6]} {rt_watched[7]} {rt_watched[8]} {rt_watched[9]} {rt_watched[10]} {rt_watched[11]} {rt_watched[12]} {rt_watched[13]} {rt_watched[14]} {rt_watched[15]} {rt_watched[16]} {rt_watched[17]} {rt_watched[18]} {rt_watched[19]} {rt_watched[20]} {rt_watched[21]} {rt_watched[22]} {rt_watched[23]} {rt_watched[24]} {rt_watched[25]} {rt_watched[26]} {rt_watched[27]} {rt_watched[28]} {rt_watched[29]} {rt_watched[30]} {rt_watched[31]}}
+  1275 {{m_rreq_index[1]}}
   1278 {{m_rreq_index[0]}}
-  1279 {{rt_free_index[3]} {rt_free_index[4]}}
-  1280 {{rt_free_index[2]}}
-  1295 {{rt_free_index[0]}}
-  1307 {{rt_free_index[1]}}
   1327 {{err_type[3]}}
   1334 {{err_type[2]}}
   1335 {err_valid}
   1344 {{err_type[1]}}
   1346 {{err_type[0]}}
   1360 {m_rreq_valid}
-  1407 {{rt_ready[30]} {rt_ready[31]}}
-  1411 {{rt_ready[15]} {rt_ready[28]}}
-  1414 {{rt_ready[22]}}
-  1416 {{rt_ready[21]}}
-  1418 {{rt_ready[12]} {rt_ready[20]}}
-  1419 {{rt_ready[29]}}
-  1424 {{rt_ready[7]}}
-  1428 {{rt_ready[14]}}
-  1432 {{rt_ready[5]} {rt_ready[27]}}
-  1433 {{rt_ready[8]}}
-  1434 {{rt_ready[26]}}
-  1436 {{rt_ready[9]}}
-  1437 {{rt_ready[25]}}
-  1439 {{rt_ready[4]}}
-  1442 {{rt_ready[24]}}
-  1443 {{rt_ready[23]}}
-  1447 {{rt_ready[2]}}
-  1448 {{rt_ready[3]}}
-  1452 {{rt_ready[6]} {rt_ready[13]}}
-  1454 {{rt_ready[11]}}
-  1458 {{rt_ready[19]}}
-  1460 {{rt_ready[1]} {rt_ready[10]}}
-  1463 {{rt_ready[18]}}
-  1467 {{rt_ready[0]} {rt_ready[17]}}
-  1468 {{rt_ready[16]}}
-  1619 {rt_free_valid}
+  1546 {{rt_watched[0]} {rt_watched[1]} {rt_watched[2]} {rt_watched[3]} {rt_watched[4]} {rt_watched[5]} {rt_watched[6]} {rt_watched[7]} {rt_watched[8]} {rt_watched[9]} {rt_watched[10]} {rt_watched[11]} {rt_watched[12]} {rt_watched[13]} {rt_watched[14]} {rt_watched[15]} {rt_watched[16]} {rt_watched[17]} {rt_watched[18]} {rt_watched[19]} {rt_watched[20]} {rt_watched[21]} {rt_watched[22]} {rt_watched[23]} {rt_watched[24]} {rt_watched[25]} {rt_watched[26]} {rt_watched[27]} {rt_watched[28]} {rt_watched[29]} {rt_watched[30]} {rt_watched[31]}}
+  1548 {{rt_free_index[3]} {rt_free_index[4]}}
+  1549 {{rt_free_index[2]}}
+  1558 {{rt_free_index[0]}}
+  1567 {{rt_free_index[1]}}
+  1634 {{rt_ready[30]} {rt_ready[31]}}
+  1637 {{rt_ready[15]} {rt_ready[28]}}
+  1639 {{rt_ready[22]}}
+  1641 {{rt_ready[21]}}
+  1642 {{rt_ready[12]} {rt_ready[20]} {rt_ready[29]}}
+  1646 {{rt_ready[7]}}
+  1648 {{rt_ready[14]}}
+  1651 {{rt_ready[5]} {rt_ready[8]} {rt_ready[27]}}
+  1652 {{rt_ready[26]}}
+  1654 {{rt_ready[9]}}
+  1655 {{rt_ready[4]} {rt_ready[25]}}
+  1658 {{rt_ready[23]} {rt_ready[24]}}
+  1661 {{rt_ready[2]}}
+  1662 {{rt_ready[3]}}
+  1664 {{rt_ready[6]}}
+  1665 {{rt_ready[13]}}
+  1666 {{rt_ready[11]}}
+  1668 {{rt_ready[19]}}
+  1669 {{rt_ready[1]}}
+  1670 {{rt_ready[10]}}
+  1672 {{rt_ready[18]}}
+  1674 {{rt_ready[0]}}
+  1675 {{rt_ready[16]} {rt_ready[17]}}
+  1773 {rt_free_valid}
 }
