@@ -1447,7 +1447,8 @@ between their clock trees, so for every net between two units
 
     output budget of the driver + input budget of the receiver >= 2,222 ps + allowance
 
-The allowance is 78 ps into a unit with flops:
+The allowance is 78 ps into a unit with flops and 28 ps into the address
+map, which has none and passes every path on to a unit that captures it:
 
 * 28 ps of wire, the Elmore delay of 100 um of signal wire with the
   platform's RC (0.0323 kOhm and 0.173 fF per um). 100 um is about the
@@ -1458,19 +1459,20 @@ The allowance is 78 ps into a unit with flops:
   small build), and a top-level tree that balances the roots of the units
   should match them to about a tenth of that.
 
-The address map has no flops and only passes paths on between the front end
-and the other units, so its inputs get the 28 ps of wire and no skew, and the
-skew is charged once at the unit that captures the path.
-
 ``make budgets`` runs ``syn/interunit.tcl``, which times the units-kept
 netlist of the mid build (``make synth-mid``) at WC with the allowance on
 every net between units. For each such net it takes the arrival at the
 driving pin and the worst slack at the receiving unit's pins, and gives each
-unit half of that slack. A path through the address map is split in thirds
-instead, so that the map gets its share. The input budget of a receiving
-port is the arrival plus the allowance plus the receiver's share, and the
-output budget of a driving port is the period less the arrival and the
-driver's share, taken over all of its receivers. No budget is below 130 ps
+unit half of that slack. Where the receiving unit passes the path on to a
+third unit without a flop, or the driving unit passed it on from another
+unit, the driver keeps a third or two thirds instead, so that each unit on
+such a path gets a share. The address map does this on every path, and the
+snoop engine does it for its same-cycle hold check (``wt_commit`` to
+``snp_hold``). A unit with flops takes the skew on every input, so a path
+through such a unit is charged the skew twice. The input budget of a
+receiving port is the arrival plus the allowance plus the receiver's share,
+and the output budget of a driving port is the period less the arrival and
+the driver's share, taken over all of its receivers. No budget is below 130 ps
 (50 ps of clock to output plus the allowance). The budgets are written as one
 file per unit under ``syn/budgets``, and ``syn/iocb_top.sdc`` applies the
 file of the unit it constrains. The files must be made again when the ports
@@ -1498,8 +1500,8 @@ output load                18 fF, the 100 um wire and one gate input
 Note that the driving cell adds its own delay (about 16 ps at WC) after the
 input budget, which already holds the driver's delay, so a unit run is that
 much pessimistic on its inputs. The skew between unit trees is not in the
-hold checks of a unit run. It is covered only by the hold check of the whole
-netlist below.
+hold checks of a unit run. It is seen only in the hold check of the whole
+netlist below, which comes before any hold repair.
 
 ``make sta-mid`` times the same netlist with the allowance as clock
 uncertainty (50 ps for setup and for hold) and the 28 ps and 17.3 fF on
@@ -1508,6 +1510,41 @@ slack of each pair of units and the worst paths between units to
 ``build/sta/mid/report.txt``. Paths from and to the block pins keep their
 600 ps. The reset is left out, because its net is not buffered before
 layout and every unit takes it from the block pin.
+
+On the units-kept mid netlist of the present RTL (``make synth-mid`` at
+8c7d688) it gives the figures below. Every pair of units meets setup, the
+write tracker's device turn into the maintenance unit (the full build's
+worst path) with +576.1 ps.
+
+.. list-table:: Paths between units, mid build, before placement
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Check
+     - Worst slack
+     - Path (start to end)
+   * - setup at WC
+     - +171.4 ps
+     - ``s_axi_awaddr[31]`` through the AW splitter and the address map into
+       ``u_axi_front/u_aw_split/lines_left_reg[1]``
+   * - hold at BC into flops
+     - +14.5 ps
+     - ``u_write_tracker/u_report/u_protocol_count/count_reg[5]`` to
+       ``u_error_unit/increment_reg[78]``
+   * - hold at BC into macros
+     - -41.0 ps
+     - ``u_axi_front/u_wdata/done_mask_reg[11]`` to a write data pin of the
+       write tracker's mask RAM
+
+Every hold violation between units is on the write data of a register-file
+macro, whose library hold time is 50 ps. The write tracker, read tracker and
+reorder unit have 847 such receiving pins below zero, fed by the front end,
+the fabric port and the ordering table. A unit run sees these pins with the
+50 ps input assumption and no skew, so its hold repair only adds the unit's
+own margin (``HOLD_SLACK_MARGIN``, 20 ps in the trackers and none in the
+reorder unit). With 50 ps of skew between the trees such a path can still
+miss hold by up to 30 ps in the trackers and 50 ps in the reorder unit after
+assembly.
 
 Unit sizes
 ~~~~~~~~~~

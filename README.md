@@ -280,6 +280,12 @@ reading, or a point that is not met. The tests that fail are listed in
   and the write and read trackers did not route in three attempts, the
   last ones failing in global routing and at the clock tree step (see
   Microarchitecture, section Known limitations).
+- Hold between units is not met at the register-file macros. A unit run
+  does not see the skew between unit trees, and `make sta-mid` finds the
+  macro write data of the write tracker, read tracker and reorder unit up
+  to 41.0 ps short of hold at BC before any repair, so such a path can
+  still miss by up to 50 ps after assembly (see Microarchitecture, section
+  Budgets between units).
 - Mixed reads and writes of one ID reach only 74 to 75% of the R bus at the
   full build, because a read is not allocated while an earlier write burst
   of its ID still has lines to allocate (see Microarchitecture, section
