@@ -8,6 +8,7 @@ set block_input_max 600
 set block_output_max 600
 set hold_assumption 50
 set wire_cap 17.3 ;# fF, 100 um of signal wire
+set port_load 18 ;# fF, that wire and one gate input
 set wire_delay 28 ;# ps, Elmore delay of that wire
 set unit_skew 50 ;# ps, between the clock trees of two units
 set budget_floor 130 ;# ps, clock to output plus wire and skew
@@ -32,7 +33,7 @@ set_input_delay -clock clk -min $hold_assumption -add_delay $block_inputs
 set_output_delay -clock clk -max $block_output_max [all_outputs]
 set_output_delay -clock clk -min -$hold_assumption -add_delay [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $block_inputs
-set_load [expr {$wire_cap + 0.6}] [all_outputs]
+set_load $port_load [all_outputs]
 
 # The reset net has no buffer before layout, and every unit takes rst_n
 # straight from the block pin with the block budget, so it is left out here.
@@ -124,11 +125,9 @@ foreach net [get_nets *] {
   if {[dict size $loads_by_unit] == 0} {
     continue
   }
-  if {$driver_unit ne "block"} {
-    set_load $wire_cap $net
-  }
   dict for {unit loads} $loads_by_unit {
     if {$unit ne "block" && $driver_unit ne "block"} {
+      set_load $wire_cap $net
       set_assigned_delay -net -max -from $driver -to $loads $wire_delay
     }
   }
@@ -179,14 +178,20 @@ puts "== WORST PATH BETWEEN UNITS ($check)"
 report_checks -path_delay $check -through $through_pins -format full -digits 1
 
 # UNIT BUDGETS
-# Each crossing's slack is split in half between the driving and the
-# receiving unit, and the allowance for the wire and the skew between the
-# trees is added on the receiving side. A unit that passes a path on to
-# another unit without a flop gets a third of the crossing's slack on each
-# side, so that the three units on such a path share its slack. The address
-# map has no flops at all, so its inputs take no skew. A unit with flops
-# takes the skew on every input, and a path through it is charged the skew
-# twice. No budget goes below the floor.
+# Each crossing's slack is split between the units on its worst path, and
+# the allowance for the wire and the skew between the trees is added on the
+# receiving side. Most such paths run from a flop of one unit to a flop of
+# the next, and each unit gets half. A unit that passes a path on without a
+# flop gets an equal share as well. Every input of a unit with flops takes
+# the skew, because it may also reach a flop, so a path that passes through
+# such a unit is charged the skew again there, and that is taken from the
+# path's slack before it is shared. One budget serves every path through a
+# port, so of the eight worst paths through a crossing the one that needs
+# the most is taken. Where the driving unit passed a path on, the driver
+# keeps the largest share, and otherwise the smallest. Either is held within
+# half of the worst path's own split, so that the other side keeps at least
+# half of its share. The address map has no flops at all, so its inputs
+# take no skew. No budget goes below the floor.
 proc passes_on {unit loads} {
   foreach endpoint [get_fanout -from $loads -endpoints_only -flat] {
     set end_unit [pin_unit $endpoint]
@@ -205,6 +210,45 @@ proc passed_on {unit driver} {
     }
   }
   return 0
+}
+
+# Returns the slack that the worst path through every group of pins leaves
+# to the units before the crossing at the loads, or nothing when there is
+# no such path.
+proc kept_slack {loads args} {
+  global unit_skew clockless_units
+  set through {}
+  foreach group $args {
+    lappend through -through $group
+  }
+  set ends [find_timing_paths -path_delay max {*}$through -through $loads]
+  if {[llength $ends] == 0} {
+    return ""
+  }
+  set end [lindex $ends 0]
+  set load_names [lmap load $loads {get_full_name $load}]
+  set sequence {}
+  set before 0
+  foreach pin [lreverse [[$end path] pins]] {
+    set unit [pin_unit $pin]
+    if {$unit eq "block" || $unit eq ""} {
+      continue
+    }
+    if {$unit ne [lindex $sequence end]} {
+      lappend sequence $unit
+    }
+    if {$before == 0 && [get_full_name $pin] in $load_names} {
+      set before [expr {[llength $sequence] - 1}]
+    }
+  }
+  set count [llength $sequence]
+  if {$before == 0 || $count < 2} {
+    return ""
+  }
+  set path_slack [expr {[$end slack] * 1e12}]
+  set charged [lmap unit [lrange $sequence 1 end-1] {expr {$unit in $clockless_units ? 0 : 1}}]
+  set share [expr {($path_slack - [tcl::mathop::+ 0 {*}$charged] * $unit_skew) / double($count)}]
+  return [expr {$before * $share + [tcl::mathop::+ 0 {*}[lrange $charged 0 $before-2]] * $unit_skew}]
 }
 
 proc pin_arrival {pin} {
@@ -250,6 +294,17 @@ proc write_budgets {directory} {
   set input_budgets [dict create]
   set output_budgets [dict create]
   set missing {}
+  set receiving_pins [dict create]
+  set driving_pins [dict create]
+  foreach crossing $crossings {
+    lassign $crossing net driver driver_unit loads_by_unit
+    dict for {unit loads} $loads_by_unit {
+      if {$unit ne "block" && $driver_unit ne "block"} {
+        dict lappend receiving_pins $unit {*}$loads
+        dict lappend driving_pins $driver_unit $driver
+      }
+    }
+  }
   foreach crossing $crossings {
     lassign $crossing net driver driver_unit loads_by_unit
     set net_name [get_full_name $net]
@@ -278,9 +333,27 @@ proc write_budgets {directory} {
         continue
       }
       set skew [expr {$unit in $clockless_units ? 0 : $unit_skew}]
-      set kept [expr {(3 - [passes_on $unit $loads] + $driver_passes) / 6.0}]
-      raise_budget input_budgets $unit $port [expr {$arrival + $wire_delay + $skew + $kept * $slack}]
-      set output_delay [expr {$clk_period - $arrival - $kept * $slack}]
+      set kept [expr {$slack / 2.0}]
+      set receiver_passes [passes_on $unit $loads]
+      if {$driver_passes || $receiver_passes} {
+        set worst_kept [kept_slack $loads]
+        if {$worst_kept ne ""} {
+          set kept $worst_kept
+        }
+      }
+      if {$driver_passes && [dict exists $receiving_pins $driver_unit]} {
+        set through [kept_slack $loads [dict get $receiving_pins $driver_unit]]
+        if {$through ne ""} {
+          set kept [expr {max($kept, min($through, ($kept + $slack) / 2.0))}]
+        }
+      } elseif {$receiver_passes && [dict exists $driving_pins $unit]} {
+        set through [kept_slack $loads [dict get $driving_pins $unit]]
+        if {$through ne ""} {
+          set kept [expr {min($kept, max($through, $kept / 2.0))}]
+        }
+      }
+      raise_budget input_budgets $unit $port [expr {$arrival + $wire_delay + $skew + $kept}]
+      set output_delay [expr {$clk_period - $arrival - $kept}]
       set worst [expr {$worst eq "" ? $output_delay : max($worst, $output_delay)}]
     }
     if {$driver_unit ne "block" && $worst ne ""} {

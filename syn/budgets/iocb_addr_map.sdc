@@ -133,6 +133,6 @@ set input_budgets {
 set output_budgets {
   504 {{ar_type[1]}}
   531 {{ar_type[0]}}
-  686 {{aw_type[0]}}
-  698 {{aw_type[1]}}
+  652 {{aw_type[0]}}
+  669 {{aw_type[1]}}
 }

@@ -8,14 +8,12 @@ set input_budgets {
   1058 {{log_addr[35]} {log_tag[14]}}
   1059 {{err_counts[50]}}
   1060 {{err_counts[11]}}
-  1061 {{log_addr[2]}}
-  1062 {{err_counts[36]} {err_counts[62]} {log_id[3]}}
+  1062 {{err_counts[36]} {err_counts[62]} {log_addr[2]} {log_id[3]}}
   1063 {{err_counts[42]} {err_counts[110]} {log_addr[38]} log_valid}
   1064 {{log_addr[27]}}
   1065 {{log_addr[17]}}
   1066 {{err_counts[53]}}
-  1067 {{log_type[2]}}
-  1068 {{log_addr[34]}}
+  1068 {{log_addr[34]} {log_type[2]}}
   1069 {{log_addr[7]} {log_addr[21]} {log_tag[7]}}
   1071 {{err_counts[10]} {err_counts[116]} {int_status[4]}}
   1072 {{err_counts[27]}}
@@ -23,30 +21,30 @@ set input_budgets {
   1074 {{int_status[3]} {log_addr[5]} {log_tag[5]} {log_tag[9]}}
   1075 {{err_counts[8]} {log_addr[3]} {log_addr[33]} {log_addr[42]} {log_addr[46]} {log_id[2]} {log_tag[15]}}
   1076 {{err_counts[34]} {log_addr[10]}}
-  1077 {{err_counts[49]} {int_status[2]} {int_status[5]} {log_addr[43]} {log_tag[10]} {log_tag[13]}}
-  1078 {{err_counts[2]} {err_counts[74]} {log_addr[6]} {log_addr[39]} {log_type[3]}}
+  1077 {{err_counts[49]} {int_status[5]} {log_addr[43]} {log_tag[10]} {log_tag[13]}}
+  1078 {{err_counts[2]} {err_counts[74]} {int_status[2]} {log_addr[6]} {log_addr[39]} {log_type[3]}}
   1079 {{err_counts[46]} {err_counts[127]} {log_id[1]}}
   1080 {{log_addr[29]} {log_addr[31]}}
   1081 {{err_counts[70]} {err_counts[78]} {err_counts[94]} {err_counts[159]}}
   1082 {{err_counts[83]} {err_counts[138]} {log_addr[12]} {log_addr[25]} {log_id[4]}}
   1083 {{err_counts[37]} {err_counts[82]} {err_counts[86]} {log_addr[4]} {log_tag[8]}}
-  1084 {{err_counts[48]} {err_counts[66]} {err_counts[98]} {err_counts[154]} {log_addr[16]} {log_tag[0]}}
-  1085 {{err_counts[43]} {err_counts[91]} {err_counts[147]}}
+  1084 {{err_counts[48]} {err_counts[98]} {err_counts[154]} {log_addr[16]} {log_tag[0]}}
+  1085 {{err_counts[43]} {err_counts[66]} {err_counts[91]} {err_counts[147]}}
   1087 {{err_counts[4]} {err_counts[26]} {err_counts[112]} {err_counts[121]} {int_status[8]}}
   1088 {{err_counts[56]} {err_counts[60]} {err_counts[75]} {err_counts[100]} {err_counts[123]} {err_counts[131]} link_up {log_tag[2]}}
   1089 {{err_counts[113]} {log_addr[9]}}
   1090 {{err_counts[31]} {err_counts[47]}}
   1091 {{err_counts[102]} {log_addr[41]}}
   1092 {{err_counts[7]} {err_counts[20]} {int_status[1]} {int_status[6]} {log_addr[13]}}
-  1093 {{err_counts[5]} {err_counts[6]} {err_counts[30]} {err_counts[33]} {err_counts[142]} {err_counts[148]} {log_addr[36]} {log_type[1]}}
-  1094 {{err_counts[1]} {err_counts[143]} {log_addr[18]} {log_addr[40]} {log_id[5]}}
+  1093 {{err_counts[5]} {err_counts[6]} {err_counts[30]} {err_counts[142]} {err_counts[148]} {log_addr[36]} {log_type[1]}}
+  1094 {{err_counts[1]} {err_counts[33]} {err_counts[143]} {log_addr[18]} {log_addr[40]} {log_id[5]}}
   1095 {{err_counts[68]} {err_counts[95]}}
   1096 {{err_counts[111]} {err_counts[124]} {log_addr[14]} {log_addr[45]} {log_tag[6]}}
   1097 {{err_counts[32]} {err_counts[59]} {err_counts[61]} {err_counts[132]} {log_id[0]} {log_tag[3]}}
   1098 {{err_counts[16]} {int_status[0]}}
   1099 {{err_counts[3]} {err_counts[93]}}
-  1100 {{err_counts[17]} {err_counts[89]} {err_counts[122]} {log_addr[1]} {log_addr[32]} {log_addr[44]}}
-  1101 {{err_counts[15]} {err_counts[19]} {err_counts[23]} {err_counts[40]} {err_counts[67]} {log_addr[8]} {log_tag[1]}}
+  1100 {{err_counts[89]} {err_counts[122]} {log_addr[32]} {log_addr[44]}}
+  1101 {{err_counts[15]} {err_counts[17]} {err_counts[19]} {err_counts[23]} {err_counts[40]} {err_counts[67]} {log_addr[1]} {log_addr[8]} {log_tag[1]}}
   1102 {{err_counts[14]} {err_counts[44]} {err_counts[155]} {log_addr[20]} {log_addr[26]}}
   1103 {{err_counts[0]} {err_counts[35]} {err_counts[38]} {err_counts[117]} {err_counts[128]} {log_addr[24]} {log_addr[30]}}
   1104 {{err_counts[96]} {err_counts[107]}}
@@ -56,13 +54,14 @@ set input_budgets {
   1108 {{err_counts[9]} {err_counts[22]} {err_counts[41]} {err_counts[54]} {err_counts[90]} {err_counts[108]}}
   1109 {{err_counts[45]} {err_counts[55]} {err_counts[65]} {log_tag[4]}}
   1110 {{err_counts[28]} {err_counts[51]} {err_counts[73]} {log_addr[23]}}
-  1111 {{err_counts[24]} {err_counts[77]} {err_counts[130]} {err_counts[150]}}
-  1112 {{err_counts[114]} {log_addr[19]}}
-  1113 {{err_counts[12]} {err_counts[13]}}
+  1111 {{err_counts[24]} {err_counts[77]} {err_counts[150]}}
+  1112 {{err_counts[130]} {log_addr[19]}}
+  1113 {{err_counts[12]} {err_counts[13]} {err_counts[114]}}
   1114 {{err_counts[72]} {err_counts[146]}}
   1115 {{err_counts[18]} {err_counts[126]} {err_counts[158]} {log_addr[0]}}
   1116 {{err_counts[88]} {err_counts[133]} {err_counts[140]}}
-  1117 {{err_counts[139]} {log_addr[28]}}
+  1117 {{log_addr[28]}}
+  1118 {{err_counts[139]}}
   1119 {{err_counts[92]} {err_counts[144]}}
   1120 {{err_counts[29]} {err_counts[84]}}
   1121 {{err_counts[25]}}
@@ -72,9 +71,9 @@ set input_budgets {
   1125 {{err_counts[80]}}
   1126 {{err_counts[39]} {log_tag[12]}}
   1127 {{err_counts[136]}}
-  1129 {{err_counts[71]} {err_counts[81]}}
-  1130 {{err_counts[76]} {err_counts[129]}}
-  1131 {{err_counts[145]}}
+  1129 {{err_counts[71]}}
+  1130 {{err_counts[76]} {err_counts[81]}}
+  1131 {{err_counts[129]} {err_counts[145]}}
   1133 {{err_counts[152]}}
   1134 {{err_counts[149]}}
   1136 {{err_counts[79]} {err_counts[120]}}

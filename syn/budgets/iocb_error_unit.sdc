@@ -86,9 +86,9 @@ set output_budgets {
   1165 {{err_counts[79]} {err_counts[120]}}
   1167 {{err_counts[149]}}
   1168 {{err_counts[152]}}
-  1170 {{err_counts[145]}}
-  1171 {{err_counts[76]} {err_counts[129]}}
-  1172 {{err_counts[71]} {err_counts[81]}}
+  1170 {{err_counts[129]} {err_counts[145]}}
+  1171 {{err_counts[76]} {err_counts[81]}}
+  1172 {{err_counts[71]}}
   1174 {{err_counts[136]}}
   1175 {{err_counts[39]} {log_tag[12]}}
   1176 {{err_counts[80]}}
@@ -98,13 +98,14 @@ set output_budgets {
   1180 {{err_counts[25]}}
   1181 {{err_counts[29]} {err_counts[84]}}
   1182 {{err_counts[92]} {err_counts[144]}}
-  1184 {{err_counts[139]} {log_addr[28]}}
+  1183 {{err_counts[139]}}
+  1184 {{log_addr[28]}}
   1185 {{err_counts[88]} {err_counts[133]} {err_counts[140]}}
   1186 {{err_counts[18]} {err_counts[126]} {err_counts[158]} {log_addr[0]}}
   1187 {{err_counts[72]} {err_counts[146]}}
-  1188 {{err_counts[12]} {err_counts[13]}}
-  1189 {{err_counts[114]} {log_addr[19]}}
-  1190 {{err_counts[24]} {err_counts[77]} {err_counts[130]} {err_counts[150]}}
+  1188 {{err_counts[12]} {err_counts[13]} {err_counts[114]}}
+  1189 {{err_counts[130]} {log_addr[19]}}
+  1190 {{err_counts[24]} {err_counts[77]} {err_counts[150]}}
   1191 {{err_counts[28]} {err_counts[51]} {err_counts[73]} {log_addr[23]}}
   1192 {{err_counts[45]} {err_counts[55]} {err_counts[65]} {log_tag[4]}}
   1193 {{err_counts[9]} {err_counts[22]} {err_counts[41]} {err_counts[54]} {err_counts[90]} {err_counts[108]}}
@@ -114,30 +115,30 @@ set output_budgets {
   1197 {{err_counts[96]} {err_counts[107]}}
   1198 {{err_counts[0]} {err_counts[35]} {err_counts[38]} {err_counts[117]} {err_counts[128]} {log_addr[24]} {log_addr[30]}}
   1199 {{err_counts[14]} {err_counts[44]} {err_counts[155]} {log_addr[20]} {log_addr[26]}}
-  1200 {{err_counts[15]} {err_counts[19]} {err_counts[23]} {err_counts[40]} {err_counts[67]} {log_addr[8]} {log_tag[1]}}
-  1201 {{err_counts[17]} {err_counts[89]} {err_counts[122]} {log_addr[1]} {log_addr[32]} {log_addr[44]}}
+  1200 {{err_counts[15]} {err_counts[17]} {err_counts[19]} {err_counts[23]} {err_counts[40]} {err_counts[67]} {log_addr[1]} {log_addr[8]} {log_tag[1]}}
+  1201 {{err_counts[89]} {err_counts[122]} {log_addr[32]} {log_addr[44]}}
   1202 {{err_counts[3]} {err_counts[93]}}
   1203 {{err_counts[16]} {int_status[0]}}
   1204 {{err_counts[32]} {err_counts[59]} {err_counts[61]} {err_counts[132]} {log_id[0]} {log_tag[3]}}
   1205 {{err_counts[111]} {err_counts[124]} {log_addr[14]} {log_addr[45]} {log_tag[6]}}
   1206 {{err_counts[68]} {err_counts[95]}}
-  1207 {{err_counts[1]} {err_counts[143]} {log_addr[18]} {log_addr[40]} {log_id[5]}}
-  1208 {{err_counts[5]} {err_counts[6]} {err_counts[30]} {err_counts[33]} {err_counts[142]} {err_counts[148]} {log_addr[36]} {log_type[1]}}
+  1207 {{err_counts[1]} {err_counts[33]} {err_counts[143]} {log_addr[18]} {log_addr[40]} {log_id[5]}}
+  1208 {{err_counts[5]} {err_counts[6]} {err_counts[30]} {err_counts[142]} {err_counts[148]} {log_addr[36]} {log_type[1]}}
   1209 {{err_counts[7]} {err_counts[20]} {int_status[1]} {int_status[6]} {log_addr[13]}}
   1210 {{err_counts[102]} {log_addr[41]}}
   1211 {{err_counts[31]} {err_counts[47]}}
   1212 {{err_counts[113]} {log_addr[9]}}
   1213 {{err_counts[56]} {err_counts[60]} {err_counts[75]} {err_counts[100]} {err_counts[123]} {err_counts[131]} {log_tag[2]}}
   1214 {{err_counts[4]} {err_counts[26]} {err_counts[112]} {err_counts[121]} {int_status[8]}}
-  1216 {{err_counts[43]} {err_counts[91]} {err_counts[147]}}
-  1217 {{err_counts[48]} {err_counts[66]} {err_counts[98]} {err_counts[154]} {log_addr[16]} {log_tag[0]}}
+  1216 {{err_counts[43]} {err_counts[66]} {err_counts[91]} {err_counts[147]}}
+  1217 {{err_counts[48]} {err_counts[98]} {err_counts[154]} {log_addr[16]} {log_tag[0]}}
   1218 {{err_counts[37]} {err_counts[82]} {err_counts[86]} {log_addr[4]} {log_tag[8]}}
   1219 {{err_counts[83]} {err_counts[138]} {log_addr[12]} {log_addr[25]} {log_id[4]}}
   1220 {{err_counts[70]} {err_counts[78]} {err_counts[94]} {err_counts[159]}}
   1221 {{log_addr[29]} {log_addr[31]}}
   1222 {{err_counts[46]} {err_counts[127]} {log_id[1]}}
-  1223 {{err_counts[2]} {err_counts[74]} {log_addr[6]} {log_addr[39]} {log_type[3]}}
-  1224 {{err_counts[49]} {int_status[2]} {int_status[5]} {log_addr[43]} {log_tag[10]} {log_tag[13]}}
+  1223 {{err_counts[2]} {err_counts[74]} {int_status[2]} {log_addr[6]} {log_addr[39]} {log_type[3]}}
+  1224 {{err_counts[49]} {int_status[5]} {log_addr[43]} {log_tag[10]} {log_tag[13]}}
   1225 {{err_counts[34]} {log_addr[10]} timeout_tick}
   1226 {{err_counts[8]} {log_addr[3]} {log_addr[33]} {log_addr[42]} {log_addr[46]} {log_id[2]} {log_tag[15]}}
   1227 {{int_status[3]} {log_addr[5]} {log_tag[5]} {log_tag[9]}}
@@ -145,14 +146,12 @@ set output_budgets {
   1229 {{err_counts[27]}}
   1230 {{err_counts[10]} {err_counts[116]} {int_status[4]}}
   1232 {{log_addr[7]} {log_addr[21]} {log_tag[7]}}
-  1233 {{log_addr[34]}}
-  1234 {{log_type[2]}}
+  1233 {{log_addr[34]} {log_type[2]}}
   1235 {{err_counts[53]}}
   1236 {{log_addr[17]}}
   1237 {{log_addr[27]}}
   1238 {{err_counts[42]} {err_counts[110]} {log_addr[38]} log_valid}
-  1239 {{err_counts[36]} {err_counts[62]} {log_id[3]}}
-  1240 {{log_addr[2]}}
+  1239 {{err_counts[36]} {err_counts[62]} {log_addr[2]} {log_id[3]}}
   1241 {{err_counts[11]}}
   1242 {{err_counts[50]}}
   1243 {{log_addr[35]} {log_tag[14]}}

@@ -20,17 +20,16 @@ set input_budgets {
   1287 {{rt_alloc_rtype[0]}}
   1296 {{wt_retire_index[0]}}
   1308 {{wt_retire_index[2]}}
-  1427 {{wt_alloc_index[1]}}
-  1438 {{wt_alloc_index[0]}}
-  1439 {{wt_alloc_index[3]}}
-  1445 {{wt_alloc_index[2]}}
-  1485 {{wt_alloc_rtype[1]}}
-  1499 {{wt_alloc_rtype[0]}}
-  1527 {rt_alloc_valid}
-  1541 {{rt_alloc_index[0]} {rt_alloc_index[1]} {rt_alloc_index[3]} {rt_alloc_index[4]}}
-  1542 {{rt_alloc_index[2]}}
-  1558 {wt_alloc_valid}
-  1619 {wt_retire_valid}
+  1444 {{wt_alloc_index[1]}}
+  1454 {{wt_alloc_index[0]}}
+  1456 {{wt_alloc_index[3]}}
+  1462 {{wt_alloc_index[2]}}
+  1501 {{wt_alloc_rtype[1]}}
+  1515 {{wt_alloc_rtype[0]}}
+  1558 {{rt_alloc_index[0]} {rt_alloc_index[1]} {rt_alloc_index[2]} {rt_alloc_index[3]} {rt_alloc_index[4]}}
+  1576 {rt_alloc_valid}
+  1636 {wt_retire_valid}
+  1690 {wt_alloc_valid}
 }
 set output_budgets {
   1110 {{wt_barrier_blocked[0]} {wt_barrier_blocked[1]} {wt_barrier_blocked[2]} {wt_barrier_blocked[3]} {wt_barrier_blocked[4]} {wt_barrier_blocked[5]} {wt_barrier_blocked[6]} {wt_barrier_blocked[7]} {wt_barrier_blocked[8]} {wt_barrier_blocked[9]} {wt_barrier_blocked[10]} {wt_barrier_blocked[11]} {wt_barrier_blocked[12]} {wt_barrier_blocked[13]} {wt_barrier_blocked[14]} {wt_barrier_blocked[15]}}

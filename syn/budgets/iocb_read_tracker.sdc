@@ -160,30 +160,32 @@ set input_budgets {
   1335 {{atomic_sent_line[38]} {atomic_sent_line[39]}}
   1348 {{atomic_sent_line[0]} {atomic_sent_line[1]} {atomic_sent_line[2]} {atomic_sent_line[3]} {atomic_sent_line[4]} {atomic_sent_line[5]} {atomic_sent_line[6]} {atomic_sent_line[7]} {atomic_sent_line[8]} {atomic_sent_line[9]} {atomic_sent_line[10]} {atomic_sent_line[11]} {atomic_sent_line[12]} {atomic_sent_line[13]} {atomic_sent_line[14]} {atomic_sent_line[15]} {atomic_sent_line[16]} {atomic_sent_line[17]} {atomic_sent_line[18]} {atomic_sent_line[19]} {atomic_sent_line[20]} {atomic_sent_line[21]} {atomic_sent_line[22]} {atomic_sent_line[23]} {atomic_sent_line[24]} {atomic_sent_line[25]} {atomic_sent_line[26]} {atomic_sent_line[27]} {atomic_sent_line[28]} {atomic_sent_line[29]} {atomic_sent_line[40]} {atomic_sent_line[41]}}
   1390 {{atomic_sent_line[30]} {atomic_sent_line[31]} {atomic_sent_line[32]} {atomic_sent_line[33]} {atomic_sent_line[34]} {atomic_sent_line[35]} {atomic_sent_line[36]} {atomic_sent_line[37]}}
-  1401 {rt_alloc_valid}
   1409 {atomic_bsent_valid}
-  1419 {{rt_alloc_index[1]}}
-  1437 {{rt_alloc_index[0]}}
-  1459 {{rt_alloc_index[2]} {rt_alloc_index[3]} {wt_commit_line[4]}}
-  1460 {{rt_alloc_index[4]} {wt_commit_line[2]}}
+  1436 {{rt_alloc_index[1]}}
+  1450 {rt_alloc_valid}
+  1454 {{rt_alloc_index[0]}}
+  1459 {{wt_commit_line[4]}}
+  1460 {{wt_commit_line[2]}}
   1466 {{wt_commit_line[1]} {wt_commit_line[15]}}
   1468 {{wt_commit_line[9]} {wt_commit_line[10]} {wt_commit_line[12]} {wt_commit_line[19]} {wt_commit_line[21]} {wt_commit_line[22]} {wt_commit_line[25]} {wt_commit_line[26]} {wt_commit_line[29]}}
   1469 {{wt_commit_line[5]} {wt_commit_line[13]} {wt_commit_line[18]} {wt_commit_line[30]} {wt_commit_line[40]}}
   1470 {{wt_commit_line[0]} {wt_commit_line[3]} {wt_commit_line[6]} {wt_commit_line[7]} {wt_commit_line[11]} {wt_commit_line[14]} {wt_commit_line[16]} {wt_commit_line[23]} {wt_commit_line[24]} {wt_commit_line[27]} {wt_commit_line[28]} {wt_commit_line[33]} {wt_commit_line[34]} {wt_commit_line[36]} {wt_commit_line[37]} {wt_commit_line[39]}}
   1471 {{wt_commit_line[8]} {wt_commit_line[17]} {wt_commit_line[20]} {wt_commit_line[31]} {wt_commit_line[41]}}
   1472 {{wt_commit_line[32]} {wt_commit_line[35]} {wt_commit_line[38]}}
-  1550 {rdata_read_valid}
-  1684 {atomic_sent_valid}
-  1705 {{snp_mark[0]} {snp_mark[31]}}
-  1721 {{snp_mark[1]} {snp_mark[2]} {snp_mark[3]} {snp_mark[4]} {snp_mark[5]} {snp_mark[6]} {snp_mark[7]} {snp_mark[8]} {snp_mark[9]} {snp_mark[10]} {snp_mark[11]} {snp_mark[12]} {snp_mark[13]} {snp_mark[14]} {snp_mark[15]} {snp_mark[16]} {snp_mark[17]} {snp_mark[18]} {snp_mark[19]} {snp_mark[20]} {snp_mark[21]} {snp_mark[22]} {snp_mark[23]} {snp_mark[24]} {snp_mark[25]} {snp_mark[26]} {snp_mark[27]} {snp_mark[28]} {snp_mark[29]} {snp_mark[30]}}
-  1748 {wt_commit_valid}
+  1475 {{rt_alloc_index[3]}}
+  1476 {{rt_alloc_index[2]} {rt_alloc_index[4]}}
+  1566 {rdata_read_valid}
+  1722 {{snp_mark[0]} {snp_mark[31]}}
+  1738 {{snp_mark[1]} {snp_mark[2]} {snp_mark[3]} {snp_mark[4]} {snp_mark[5]} {snp_mark[6]} {snp_mark[7]} {snp_mark[8]} {snp_mark[9]} {snp_mark[10]} {snp_mark[11]} {snp_mark[12]} {snp_mark[13]} {snp_mark[14]} {snp_mark[15]} {snp_mark[16]} {snp_mark[17]} {snp_mark[18]} {snp_mark[19]} {snp_mark[20]} {snp_mark[21]} {snp_mark[22]} {snp_mark[23]} {snp_mark[24]} {snp_mark[25]} {snp_mark[26]} {snp_mark[27]} {snp_mark[28]} {snp_mark[29]} {snp_mark[30]}}
+  1755 {atomic_sent_valid}
+  1764 {wt_commit_valid}
 }
 set output_budgets {
   986 {{rdata_read_data[14]} {rdata_read_data[15]} {rdata_read_data[16]} {rdata_read_data[17]} {rdata_read_data[18]} {rdata_read_data[19]} {rdata_read_data[20]} {rdata_read_data[21]} {rdata_read_data[22]} {rdata_read_data[23]} {rdata_read_data[24]} {rdata_read_data[25]} {rdata_read_data[26]} {rdata_read_data[27]} {rdata_read_data[28]} {rdata_read_data[29]} {rdata_read_data[30]} {rdata_read_data[31]} {rdata_read_data[32]} {rdata_read_data[33]} {rdata_read_data[34]} {rdata_read_data[35]} {rdata_read_data[36]} {rdata_read_data[37]} {rdata_read_data[38]} {rdata_read_data[39]} {rdata_read_data[40]} {rdata_read_data[41]} {rdata_read_data[42]} {rdata_read_data[43]} {rdata_read_data[44]} {rdata_read_data[45]} {rdata_read_data[46]} {rdata_read_data[47]} {rdata_read_data[48]} {rdata_read_data[49]} {rdata_read_data[50]} {rdata_read_data[51]} {rdata_read_data[52]} {rdata_read_data[53]} {rdata_read_data[54]} {rdata_read_data[55]} {rdata_read_data[56]} {rdata_read_data[57]} {rdata_read_data[58]} {rdata_read_data[59]} {rdata_read_data[60]} {rdata_read_data[61]} {rdata_read_data[62]} {rdata_read_data[63]} {rdata_read_data[64]} {rdata_read_data[65]} {rdata_read_data[66]} {rdata_read_data[67]} {rdata_read_data[68]} {rdata_read_data[69]} {rdata_read_data[70]} {rdata_read_data[71]} {rdata_read_data[72]} {rdata_read_data[73]} {rdata_read_data[74]} {rdata_read_data[75]} {rdata_read_data[76]} {rdata_read_data[77]} {rdata_read_data[78]} {rdata_read_data[79]} {rdata_read_data[80]} {rdata_read_data[81]} {rdata_read_data[82]} {rdata_read_data[83]} {rdata_read_data[84]} {rdata_read_data[85]} {rdata_read_data[86]} {rdata_read_data[87]} {rdata_read_data[88]} {rdata_read_data[89]} {rdata_read_data[90]} {rdata_read_data[91]} {rdata_read_data[92]} {rdata_read_data[93]} {rdata_read_data[94]} {rdata_read_data[95]} {rdata_read_data[96]} {rdata_read_data[97]} {rdata_read_data[98]} {rdata_read_data[99]} {rdata_read_data[100]} {rdata_read_data[101]} {rdata_read_data[102]} {rdata_read_data[103]} {rdata_read_data[104]} {rdata_read_data[105]} {rdata_read_data[106]} {rdata_read_data[107]} {rdata_read_data[108]} {rdata_read_data[109]} {rdata_read_data[110]} {rdata_read_data[111]} {rdata_read_data[112]} {rdata_read_data[113]} {rdata_read_data[114]} {rdata_read_data[115]} {rdata_read_data[116]} {rdata_read_data[117]} {rdata_read_data[118]} {rdata_read_data[119]} {rdata_read_data[120]} {rdata_read_data[121]} {rdata_read_data[122]} {rdata_read_data[123]}}
   1008 {{rdata_read_data[0]} {rdata_read_data[1]} {rdata_read_data[2]} {rdata_read_data[3]} {rdata_read_data[4]} {rdata_read_data[5]} {rdata_read_data[6]} {rdata_read_data[7]} {rdata_read_data[8]} {rdata_read_data[9]} {rdata_read_data[10]} {rdata_read_data[11]} {rdata_read_data[12]} {rdata_read_data[13]} {rdata_read_data[127]}}
   1011 {{rdata_read_data[124]} {rdata_read_data[125]} {rdata_read_data[126]}}
-  1019 {{m_rreq_mask[3]} {m_rreq_mask[4]} {m_rreq_mask[5]} {m_rreq_mask[6]} {m_rreq_mask[7]} {m_rreq_mask[8]} {m_rreq_mask[9]} {m_rreq_mask[10]} {m_rreq_mask[11]} {m_rreq_mask[12]} {m_rreq_mask[13]} {m_rreq_mask[14]} {m_rreq_mask[15]} {m_rreq_mask[16]} {m_rreq_mask[17]} {m_rreq_mask[18]} {m_rreq_mask[19]} {m_rreq_mask[20]} {m_rreq_mask[21]} {m_rreq_mask[22]} {m_rreq_mask[23]} {m_rreq_mask[24]} {m_rreq_mask[25]} {m_rreq_mask[26]} {m_rreq_mask[27]} {m_rreq_mask[28]} {m_rreq_mask[29]} {m_rreq_mask[30]} {m_rreq_mask[31]} {m_rreq_mask[32]} {m_rreq_mask[33]} {m_rreq_mask[34]} {m_rreq_mask[35]} {m_rreq_mask[36]} {m_rreq_mask[37]} {m_rreq_mask[38]} {m_rreq_mask[39]} {m_rreq_mask[40]} {m_rreq_mask[41]} {m_rreq_mask[42]} {m_rreq_mask[43]} {m_rreq_mask[44]} {m_rreq_mask[45]} {m_rreq_mask[46]} {m_rreq_mask[47]} {m_rreq_mask[48]} {m_rreq_mask[49]} {m_rreq_mask[50]} {m_rreq_mask[51]} {m_rreq_mask[52]} {m_rreq_mask[53]} {m_rreq_mask[54]} {m_rreq_mask[55]} {m_rreq_mask[56]} {m_rreq_mask[57]} {m_rreq_mask[58]} {m_rreq_mask[59]} {m_rreq_mask[60]} {m_rreq_mask[61]} {m_rreq_mask[62]}}
-  1033 {{m_rreq_mask[0]} {m_rreq_mask[1]} {m_rreq_mask[2]} {m_rreq_mask[63]}}
+  1018 {{m_rreq_mask[3]} {m_rreq_mask[4]} {m_rreq_mask[5]} {m_rreq_mask[6]} {m_rreq_mask[7]} {m_rreq_mask[8]} {m_rreq_mask[9]} {m_rreq_mask[10]} {m_rreq_mask[11]} {m_rreq_mask[12]} {m_rreq_mask[13]} {m_rreq_mask[14]} {m_rreq_mask[15]} {m_rreq_mask[16]} {m_rreq_mask[17]} {m_rreq_mask[18]} {m_rreq_mask[19]} {m_rreq_mask[20]} {m_rreq_mask[21]} {m_rreq_mask[22]} {m_rreq_mask[23]} {m_rreq_mask[24]} {m_rreq_mask[25]} {m_rreq_mask[26]} {m_rreq_mask[27]} {m_rreq_mask[28]} {m_rreq_mask[29]} {m_rreq_mask[30]} {m_rreq_mask[31]} {m_rreq_mask[32]} {m_rreq_mask[33]} {m_rreq_mask[34]} {m_rreq_mask[35]} {m_rreq_mask[36]} {m_rreq_mask[37]} {m_rreq_mask[38]} {m_rreq_mask[39]} {m_rreq_mask[40]} {m_rreq_mask[41]} {m_rreq_mask[42]} {m_rreq_mask[43]} {m_rreq_mask[44]} {m_rreq_mask[45]} {m_rreq_mask[46]} {m_rreq_mask[47]} {m_rreq_mask[48]} {m_rreq_mask[49]} {m_rreq_mask[50]} {m_rreq_mask[51]} {m_rreq_mask[52]} {m_rreq_mask[53]} {m_rreq_mask[54]} {m_rreq_mask[55]} {m_rreq_mask[56]} {m_rreq_mask[57]} {m_rreq_mask[58]} {m_rreq_mask[59]} {m_rreq_mask[60]} {m_rreq_mask[61]} {m_rreq_mask[62]}}
+  1032 {{m_rreq_mask[0]} {m_rreq_mask[1]} {m_rreq_mask[2]} {m_rreq_mask[63]}}
   1130 {{m_rreq_attr[0]} {m_rreq_attr[1]} {m_rreq_attr[2]} {m_rreq_home[0]} {m_rreq_home[1]} {m_rreq_home[2]} {m_rreq_home[3]} {m_rreq_line[0]} {m_rreq_line[1]} {m_rreq_line[2]} {m_rreq_line[3]} {m_rreq_line[4]} {m_rreq_line[5]} {m_rreq_line[6]} {m_rreq_line[7]} {m_rreq_line[8]} {m_rreq_line[9]} {m_rreq_line[10]} {m_rreq_line[11]} {m_rreq_line[12]} {m_rreq_line[13]} {m_rreq_line[14]} {m_rreq_line[15]} {m_rreq_line[16]} {m_rreq_line[17]} {m_rreq_line[18]} {m_rreq_line[19]} {m_rreq_line[20]} {m_rreq_line[21]} {m_rreq_line[22]} {m_rreq_line[23]} {m_rreq_line[24]} {m_rreq_line[25]} {m_rreq_line[26]} {m_rreq_line[27]} {m_rreq_line[28]} {m_rreq_line[29]} {m_rreq_line[30]} {m_rreq_line[31]} {m_rreq_line[32]} {m_rreq_line[33]} {m_rreq_line[34]} {m_rreq_line[35]} {m_rreq_line[36]} {m_rreq_line[37]} {m_rreq_line[38]} {m_rreq_line[39]} {m_rreq_line[40]} {m_rreq_line[41]}}
   1146 {{err_id[5]} {err_tag[15]}}
   1148 {{err_id[0]} {err_id[1]} {err_id[2]} {err_id[3]} {err_id[4]} {err_tag[0]} {err_tag[1]} {err_tag[2]} {err_tag[3]} {err_tag[4]} {err_tag[5]} {err_tag[6]} {err_tag[7]} {err_tag[8]} {err_tag[9]} {err_tag[10]} {err_tag[11]} {err_tag[12]} {err_tag[13]} {err_tag[14]}}
@@ -286,33 +288,34 @@ set output_budgets {
   1344 {{err_type[1]}}
   1346 {{err_type[0]}}
   1360 {m_rreq_valid}
-  1546 {{rt_watched[0]} {rt_watched[1]} {rt_watched[2]} {rt_watched[3]} {rt_watched[4]} {rt_watched[5]} {rt_watched[6]} {rt_watched[7]} {rt_watched[8]} {rt_watched[9]} {rt_watched[10]} {rt_watched[11]} {rt_watched[12]} {rt_watched[13]} {rt_watched[14]} {rt_watched[15]} {rt_watched[16]} {rt_watched[17]} {rt_watched[18]} {rt_watched[19]} {rt_watched[20]} {rt_watched[21]} {rt_watched[22]} {rt_watched[23]} {rt_watched[24]} {rt_watched[25]} {rt_watched[26]} {rt_watched[27]} {rt_watched[28]} {rt_watched[29]} {rt_watched[30]} {rt_watched[31]}}
-  1548 {{rt_free_index[3]} {rt_free_index[4]}}
-  1549 {{rt_free_index[2]}}
-  1558 {{rt_free_index[0]}}
-  1567 {{rt_free_index[1]}}
-  1634 {{rt_ready[30]} {rt_ready[31]}}
-  1637 {{rt_ready[15]} {rt_ready[28]}}
-  1639 {{rt_ready[22]}}
-  1641 {{rt_ready[21]}}
-  1642 {{rt_ready[12]} {rt_ready[20]} {rt_ready[29]}}
-  1646 {{rt_ready[7]}}
-  1648 {{rt_ready[14]}}
-  1651 {{rt_ready[5]} {rt_ready[8]} {rt_ready[27]}}
-  1652 {{rt_ready[26]}}
-  1654 {{rt_ready[9]}}
-  1655 {{rt_ready[4]} {rt_ready[25]}}
-  1658 {{rt_ready[23]} {rt_ready[24]}}
-  1661 {{rt_ready[2]}}
-  1662 {{rt_ready[3]}}
-  1664 {{rt_ready[6]}}
-  1665 {{rt_ready[13]}}
-  1666 {{rt_ready[11]}}
-  1668 {{rt_ready[19]}}
-  1669 {{rt_ready[1]}}
-  1670 {{rt_ready[10]}}
-  1672 {{rt_ready[18]}}
-  1674 {{rt_ready[0]}}
-  1675 {{rt_ready[16]} {rt_ready[17]}}
-  1773 {rt_free_valid}
+  1407 {{rt_ready[30]} {rt_ready[31]}}
+  1411 {{rt_ready[15]} {rt_ready[28]}}
+  1414 {{rt_ready[22]}}
+  1416 {{rt_ready[21]}}
+  1418 {{rt_ready[12]} {rt_ready[20]}}
+  1419 {{rt_ready[29]}}
+  1424 {{rt_ready[7]}}
+  1428 {{rt_ready[14]}}
+  1432 {{rt_ready[5]} {rt_ready[27]}}
+  1433 {{rt_ready[8]}}
+  1434 {{rt_ready[26]}}
+  1436 {{rt_ready[9]}}
+  1437 {{rt_ready[25]}}
+  1439 {{rt_ready[4]}}
+  1442 {{rt_ready[24]}}
+  1443 {{rt_ready[23]}}
+  1447 {{rt_ready[2]}}
+  1448 {{rt_ready[3]}}
+  1452 {{rt_ready[6]} {rt_ready[13]}}
+  1454 {{rt_ready[11]}}
+  1458 {{rt_ready[19]}}
+  1460 {{rt_ready[1]} {rt_ready[10]}}
+  1463 {{rt_ready[18]}}
+  1467 {{rt_ready[0]} {rt_ready[17]}}
+  1468 {{rt_ready[16]}}
+  1562 {{rt_watched[0]} {rt_watched[1]} {rt_watched[2]} {rt_watched[3]} {rt_watched[4]} {rt_watched[5]} {rt_watched[6]} {rt_watched[7]} {rt_watched[8]} {rt_watched[9]} {rt_watched[10]} {rt_watched[11]} {rt_watched[12]} {rt_watched[13]} {rt_watched[14]} {rt_watched[15]} {rt_watched[16]} {rt_watched[17]} {rt_watched[18]} {rt_watched[19]} {rt_watched[20]} {rt_watched[21]} {rt_watched[22]} {rt_watched[23]} {rt_watched[24]} {rt_watched[25]} {rt_watched[26]} {rt_watched[27]} {rt_watched[28]} {rt_watched[29]} {rt_watched[30]} {rt_watched[31]}}
+  1565 {{rt_free_index[2]} {rt_free_index[3]} {rt_free_index[4]}}
+  1575 {{rt_free_index[0]}}
+  1583 {{rt_free_index[1]}}
+  1875 {rt_free_valid}
 }
