@@ -1462,24 +1462,95 @@ map, which has none and passes every path on to a unit that captures it:
 ``make budgets`` runs ``syn/interunit.tcl``, which times the units-kept
 netlist of the mid build (``make synth-mid``) at WC with the allowance on
 every net between units. For each such net it takes the arrival at the
-driving pin and the worst slack at the receiving unit's pins, and gives each
-unit half of that slack. Where the receiving unit passes the path on to a
-third unit without a flop, or the driving unit passed it on from another
-unit, the driver keeps a third or two thirds instead, so that each unit on
-such a path gets a share. The address map does this on every path, and the
-snoop engine does it for its same-cycle hold check (``wt_commit`` to
-``snp_hold``). A unit with flops takes the skew on every input, so a path
-through such a unit is charged the skew twice. The input budget of a
-receiving port is the arrival plus the allowance plus the receiver's share,
-and the output budget of a driving port is the period less the arrival and
-the driver's share, taken over all of its receivers. No budget is below 130 ps
-(50 ps of clock to output plus the allowance). The budgets are written as one
-file per unit under ``syn/budgets``, and ``syn/iocb_top.sdc`` applies the
-file of the unit it constrains. The files must be made again when the ports
-of a unit or the logic near them change. A budgeted port that a unit no
-longer has is skipped, and a port without a budget gets the block budget.
-A unit synthesized alone at another build gets the budgets of the port bits
-that the mid build has.
+driving pin and the worst slack at the receiving unit's pins. The slack is
+shared equally by the units on the worst path through the net, which gives
+each unit half on a path from a flop of one unit to a flop of the next.
+Some paths pass through a unit without a flop, such as every path through
+the address map and the snoop engine's same-cycle hold check (``wt_commit``
+to ``snp_hold``), and then each unit on the path gets its share. A unit with
+flops takes the skew on every input, so a path through such a unit is
+charged the skew once more, and that is taken from the path's slack before
+it is shared. Because one budget serves every path through a port, the
+script also looks at the worst path that passes through the driving or the
+receiving unit and moves the split towards it, by at most half of the worst
+path's own split. The input budget of a receiving port is the arrival plus
+the allowance plus the share of the units before it, and the output budget
+of a driving port is the period less the arrival and that share, taken over
+all of its receivers. No budget is below 130 ps (50 ps of clock to output
+plus the allowance).
+
+The budgets are written as one file per unit under ``syn/budgets``, and
+``syn/iocb_top.sdc`` applies the file of the unit it constrains. A run of
+``make budgets`` takes about 15 minutes. The files must be made again when
+the ports of a unit or the logic near them change. A budgeted port that a
+unit no longer has is skipped, and a port without a budget gets the block
+budget. A unit synthesized alone at another build gets the budgets of the
+port bits that the mid build has.
+
+Each unit was synthesized alone at the mid build with these budgets
+(``make synth-unit-mid-<unit>``, RTL of 8c7d688) and timed at WC before
+placement:
+
+.. list-table:: Units alone with the unit budgets, mid build, ASAP7 slow corner, 2.222 ns
+   :header-rows: 1
+   :widths: 24 12 50 14
+
+   * - Unit
+     - Cells
+     - Worst path (start to end)
+     - Slack (ps)
+   * - address map
+     - 4,111
+     - ``aw_addr[30]`` to ``aw_type[1]``
+     - +72.1
+   * - APB registers
+     - 4,794
+     - ``regions_reg[363]`` to ``cfg_regions[363]``
+     - +267.7
+   * - front end
+     - 14,251
+     - ``s_axi_awaddr[31]`` to ``aw_map_addr[31]``
+     - +53.2
+   * - error unit
+     - 2,998
+     - ``log_clear`` to ``log_addr_reg[11]``
+     - +434.3
+   * - fabric port
+     - 12,088
+     - ``s_wb_valid`` to ``atomic_sent_valid``
+     - +73.3
+   * - maintenance and atomics
+     - 2,926
+     - ``wt_retire_valid`` to ``rt_go_index_reg[1]``
+     - +252.7
+   * - ordering table
+     - 43,481
+     - ``s_wkey_rtype[0]`` to ``wkey_rtype_reg[0]``
+     - +123.1
+   * - read tracker
+     - 28,358
+     - ``atomic_sent_valid`` to ``g_tracker[10].u_entry/state_reg[0]``
+     - +144.6
+   * - reorder unit
+     - 21,483
+     - ``u_bresp/u_free_list/head_valid_reg`` to ``s_bburst_ready``
+     - +265.2
+   * - snoop engine
+     - 4,888
+     - ``wt_commit_valid`` to ``snp_hold_valid``
+     - +9.3
+   * - write tracker
+     - 37,930
+     - ``m_wb_ready`` to ``m_wb_valid``
+     - -20.3
+
+The write tracker misses by 20.3 ps on the path from ``m_wb_ready`` to
+``m_wb_valid``, which starts at a flop of the fabric port and ends at its
+dispatch error counter (+493.4 ps in the whole netlist with the allowance).
+The budgets of these two ports are set by other paths through them, so the
+split does not give the write tracker its share of this one, and its run is
+also charged the skew at ``m_wb_ready``. The snoop engine's hold check has
+the least slack of the units that meet the clock.
 
 The other delays are the same for every unit:
 

@@ -178,20 +178,20 @@ puts "== WORST PATH BETWEEN UNITS ($check)"
 report_checks -path_delay $check -through $through_pins -format full -digits 1
 
 # UNIT BUDGETS
-# Each crossing's slack is split between the units on its worst path, and
-# the allowance for the wire and the skew between the trees is added on the
-# receiving side. Most such paths run from a flop of one unit to a flop of
-# the next, and each unit gets half. A unit that passes a path on without a
-# flop gets an equal share as well. Every input of a unit with flops takes
-# the skew, because it may also reach a flop, so a path that passes through
-# such a unit is charged the skew again there, and that is taken from the
-# path's slack before it is shared. One budget serves every path through a
-# port, so of the eight worst paths through a crossing the one that needs
-# the most is taken. Where the driving unit passed a path on, the driver
-# keeps the largest share, and otherwise the smallest. Either is held within
-# half of the worst path's own split, so that the other side keeps at least
-# half of its share. The address map has no flops at all, so its inputs
-# take no skew. No budget goes below the floor.
+# Each crossing's slack is shared equally by the units on its worst path,
+# and the allowance for the wire and the skew between the trees is added on
+# the receiving side. Most such paths run from a flop of one unit to a flop
+# of the next, and each unit gets half. Every input of a unit with flops
+# takes the skew, because it may also reach a flop, so a path that passes
+# through such a unit without a flop is charged the skew again there, and
+# that is taken from the path's slack before it is shared. The address map
+# has no flops at all, so its inputs take no skew.
+#
+# One budget serves every path through a port. Where the driving unit
+# passes a path on, its worst path through both the unit's inputs and the
+# crossing may ask for a larger share, and where the receiving unit passes
+# one on, its worst such path may ask for a smaller one. Either is held
+# within half of the worst path's own split. No budget goes below the floor.
 proc passes_on {unit loads} {
   foreach endpoint [get_fanout -from $loads -endpoints_only -flat] {
     set end_unit [pin_unit $endpoint]

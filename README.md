@@ -280,6 +280,11 @@ reading, or a point that is not met. The tests that fail are listed in
   and the write and read trackers did not route in three attempts, the
   last ones failing in global routing and at the clock tree step (see
   Microarchitecture, section Known limitations).
+- With the unit budgets the write tracker misses the clock alone before
+  placement by 20.3 ps at the mid build, from `m_wb_ready` to `m_wb_valid`
+  on a path that starts and ends in the fabric port. Every other unit meets
+  it, the snoop engine with +9.3 ps (see Microarchitecture, section Budgets
+  between units).
 - Hold between units is not met at the register-file macros. A unit run
   does not see the skew between unit trees, and `make sta-mid` finds the
   macro write data of the write tracker, read tracker and reorder unit up
