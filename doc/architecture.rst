@@ -2010,10 +2010,11 @@ tracker and the maintenance unit, and it was not tried.
 Layout status
 ~~~~~~~~~~~~~
 
-Nine of the eleven units pass ``make pnr-<unit>`` at the mid build with
-the RTL and SDC of this commit, the ordering table (46,257 cells, +445.2 ps
-setup at WC, +23.4 ps hold) among them. The write and read trackers, which
-hold the register-file macros, do not. Each was run three times, and the
+No unit has been laid out with the unit budgets of the present SDC. With
+the RTL of this commit and the SDC before the budgets, nine of the eleven
+units passed ``make pnr-<unit>`` at the mid build, the ordering table
+(46,257 cells, +445.2 ps setup at WC, +23.4 ps hold) among them. The write
+and read trackers, which hold the register-file macros, did not. Each was run three times, and the
 README's layout table gives the best attempt and the last one.
 
 * The second attempts (tracker RTL of 8dcd7d7) passed the clock tree step

@@ -230,10 +230,11 @@ ordering table figures leave out the 20, 6 and 32 minutes their finished
 global routing waited for memory before detailed routing, and the ordering
 table's leave out a first detailed routing that the kernel ended for want
 of memory at 60% of its first pass. A hold figure marked (WC) fell at WC.
-034a079 has the RTL and SDC of this commit. The RTL of the APB registers, address map, snoop engine, error unit
-and reorder unit has not changed since 22c6362, whose SDC differs from the
-present one only in a comment, and `syn/config.mk` has changed since only
-for the two trackers. The layout status and what was tried are in
+034a079 has the RTL of this commit and the SDC before the unit budgets, so
+no unit has been laid out with the present SDC. The RTL of the APB
+registers, address map, snoop engine, error unit and reorder unit has not
+changed since 22c6362, whose SDC differs from that of 034a079 only in a
+comment, and `syn/config.mk` has changed since only for the two trackers. The layout status and what was tried are in
 Microarchitecture, sections Layout and Known limitations.
 
 | Gate-level check, small build netlist | Result | Measured by |
@@ -276,10 +277,11 @@ reading, or a point that is not met. The tests that fail are listed in
   regress pass on the RTL of 0c4b230, but `make pnr` does not pass for the
   two trackers, and a read can still return or wait for a younger write
   (the first entry and the next one).
-- Layout is not finished. Nine of the eleven units pass `make pnr-<unit>`,
-  and the write and read trackers did not route in three attempts, the
-  last ones failing in global routing and at the clock tree step (see
-  Microarchitecture, section Known limitations).
+- Layout is not finished. No unit has been laid out with the unit budgets
+  of the present SDC. With the SDC before them nine of the eleven units
+  passed `make pnr-<unit>`, and the write and read trackers did not route
+  in three attempts, the last ones failing in global routing and at the
+  clock tree step (see Microarchitecture, section Known limitations).
 - With the unit budgets the write tracker misses the clock alone before
   placement by 20.3 ps at the mid build, from `m_wb_ready` to `m_wb_valid`
   on a path that starts and ends in the fabric port. Every other unit meets
