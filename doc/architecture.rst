@@ -1447,8 +1447,9 @@ between their clock trees, so for every net between two units
 
     output budget of the driver + input budget of the receiver >= 2,222 ps + allowance
 
-The allowance is 78 ps into a unit with flops and 28 ps into the address
-map, which has none and passes every path on to a unit that captures it:
+The allowance is 78 ps into a unit with flops. The address map has none
+and passes every path on to a unit that captures it, so it gets only the
+28 ps of wire. The two parts are these:
 
 * 28 ps of wire, the Elmore delay of 100 um of signal wire with the
   platform's RC (0.0323 kOhm and 0.173 fF per um). 100 um is about the
@@ -1476,8 +1477,10 @@ receiving unit and moves the split towards it, by at most half of the worst
 path's own split. The input budget of a receiving port is the arrival plus
 the allowance plus the share of the units before it, and the output budget
 of a driving port is the period less the arrival and that share, taken over
-all of its receivers. No budget is below 130 ps (50 ps of clock to output
-plus the allowance).
+all of its receivers. A net with no timed path, such as a constant bit,
+gets half of the period and allowance on each side. No budget is below
+130 ps (50 ps of clock to output plus the allowance), and the script reports
+an error if any pair of budgets leaves less than the allowance.
 
 The budgets are written as one file per unit under ``syn/budgets``, and
 ``syn/iocb_top.sdc`` applies the file of the unit it constrains. A run of

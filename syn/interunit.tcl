@@ -322,17 +322,23 @@ proc write_budgets {directory} {
         lappend missing "$unit $net_name"
         continue
       }
-      if {$driver_unit eq "block" || $arrival eq ""} {
+      if {$driver_unit eq "block"} {
         continue
       }
+      set skew [expr {$unit in $clockless_units ? 0 : $unit_skew}]
       set slack [tcl::mathfunc::min {*}[lmap load $loads {
         set value [pin_slack $load max]
         expr {$value eq "" ? 1e6 : $value}
       }]]
-      if {$slack >= 1e6} {
+
+      # A net with no timed path, such as a constant bit, is split evenly.
+      if {$arrival eq "" || $slack >= 1e6} {
+        set even [expr {($clk_period + $wire_delay + $skew) / 2.0}]
+        raise_budget input_budgets $unit $port $even
+        set worst [expr {$worst eq "" ? $even : max($worst, $even)}]
         continue
       }
-      set skew [expr {$unit in $clockless_units ? 0 : $unit_skew}]
+
       set kept [expr {$slack / 2.0}]
       set receiver_passes [passes_on $unit $loads]
       if {$driver_passes || $receiver_passes} {
@@ -367,6 +373,24 @@ proc write_budgets {directory} {
   }
   if {[llength $missing] > 0} {
     puts "Error: no unit port found for [llength $missing] crossings, first [lindex $missing 0]"
+  }
+
+  # COMPOSITION CHECK
+  foreach crossing $crossings {
+    lassign $crossing net driver driver_unit loads_by_unit
+    set hier_pins [get_pins -quiet -of_objects $net -filter "is_hierarchical == 1"]
+    set output_port [unit_port $driver_unit [get_full_name $net] $hier_pins output]
+    dict for {unit loads} $loads_by_unit {
+      set input_port [unit_port $unit [get_full_name $net] $hier_pins input]
+      if {$unit eq "block" || $driver_unit eq "block" || $input_port eq "" || $output_port eq ""} {
+        continue
+      }
+      set skew [expr {$unit in $clockless_units ? 0 : $unit_skew}]
+      set sum [expr {[dict get $output_budgets $driver_unit $output_port] + [dict get $input_budgets $unit $input_port]}]
+      if {$sum < $clk_period + $wire_delay + $skew} {
+        puts "Error: budgets of $driver_unit $output_port and $unit $input_port leave no allowance"
+      }
+    }
   }
 
   foreach unit $units {

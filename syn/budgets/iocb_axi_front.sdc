@@ -143,6 +143,7 @@ set output_budgets {
   1123 {m_rline_ido}
   1125 {{m_bburst_lines[6]}}
   1128 {{m_bburst_lines[3]}}
+  1150 {{err_type[1]} {err_type[2]} {err_type[3]}}
   1154 {{m_bburst_resp[0]} {m_bburst_resp[1]}}
   1158 {{m_bburst_lines[1]} {m_bburst_lines[2]}}
   1168 {m_bburst_atomic}

@@ -20,6 +20,7 @@ set input_budgets {
   1095 {s_rreq_allow_retry {s_rreq_opcode[0]} {s_rreq_opcode[1]}}
   1101 {{s_rreq_opcode[3]}}
   1143 {s_wreq_allow_retry {s_wreq_opcode[0]}}
+  1150 {{s_snprsp_opcode[2]} {s_snprsp_opcode[3]} {s_wreq_opcode[1]} {s_wreq_opcode[2]} {s_wreq_opcode[3]}}
   1171 {{s_rreq_attr[0]} {s_rreq_attr[1]} {s_rreq_attr[2]} {s_rreq_home[0]} {s_rreq_home[1]} {s_rreq_home[2]} {s_rreq_home[3]} {s_rreq_line[0]} {s_rreq_line[1]} {s_rreq_line[2]} {s_rreq_line[3]} {s_rreq_line[4]} {s_rreq_line[5]} {s_rreq_line[6]} {s_rreq_line[7]} {s_rreq_line[8]} {s_rreq_line[9]} {s_rreq_line[10]} {s_rreq_line[11]} {s_rreq_line[12]} {s_rreq_line[13]} {s_rreq_line[14]} {s_rreq_line[15]} {s_rreq_line[16]} {s_rreq_line[17]} {s_rreq_line[18]} {s_rreq_line[19]} {s_rreq_line[20]} {s_rreq_line[21]} {s_rreq_line[22]} {s_rreq_line[23]} {s_rreq_line[24]} {s_rreq_line[25]} {s_rreq_line[26]} {s_rreq_line[27]} {s_rreq_line[28]} {s_rreq_line[29]} {s_rreq_line[30]} {s_rreq_line[31]} {s_rreq_line[32]} {s_rreq_line[33]} {s_rreq_line[34]} {s_rreq_line[35]} {s_rreq_line[36]} {s_rreq_line[37]} {s_rreq_line[38]} {s_rreq_line[39]} {s_rreq_line[40]} {s_rreq_line[41]}}
   1173 {{s_ack_index[2]} {s_ack_index[3]}}
   1174 {{s_ack_home[0]} {s_ack_home[1]} {s_ack_home[2]} {s_ack_home[3]} {s_ack_index[0]} {s_ack_index[1]}}
@@ -88,6 +89,7 @@ set output_budgets {
   1143 {m_wregrant_valid}
   1144 {m_wrsp_valid}
   1149 {{m_wdat_index[2]}}
+  1150 {{err_type[0]} {err_type[1]} {err_type[2]} {err_type[3]}}
   1157 {{err_line[0]} {err_line[1]} {err_line[2]} {err_line[3]} {err_line[4]} {err_line[5]} {err_line[6]} {err_line[7]} {err_line[8]} {err_line[9]} {err_line[10]} {err_line[11]} {err_line[12]} {err_line[13]} {err_line[14]} {err_line[15]} {err_line[16]} {err_line[17]} {err_line[18]} {err_line[19]} {err_line[20]} {err_line[21]} {err_line[22]} {err_line[23]} {err_line[24]} {err_line[25]} {err_line[26]} {err_line[27]} {err_line[28]} {err_line[29]} {err_line[30]} {err_line[31]} {err_line[32]} {err_line[33]} {err_line[34]} {err_line[35]} {err_line[36]} {err_line[37]} {err_line[38]} {err_line[39]} {err_line[40]} {err_line[41]} {m_rrsp_error[0]}}
   1162 {{m_wdat_index[0]}}
   1213 {link_up}

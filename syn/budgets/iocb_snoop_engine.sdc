@@ -167,5 +167,6 @@ set output_budgets {
   994 {{m_snprsp_home[0]} {m_snprsp_home[1]}}
   995 {{m_snprsp_home[2]} {m_snprsp_home[3]}}
   1067 {snp_retire_held}
+  1150 {{m_snprsp_opcode[2]} {m_snprsp_opcode[3]}}
   1332 {m_snprsp_valid}
 }

@@ -230,6 +230,7 @@ set output_budgets {
   1145 {{err_type[0]} {err_type[1]}}
   1146 {{err_type[3]}}
   1148 {{err_id[0]} {err_id[1]} {err_id[2]} {err_id[3]} {err_id[4]} {err_id[5]} {err_tag[0]} {err_tag[1]} {err_tag[2]} {err_tag[3]} {err_tag[4]} {err_tag[5]} {err_tag[6]} {err_tag[7]} {err_tag[8]} {err_tag[9]} {err_tag[10]} {err_tag[11]} {err_tag[12]} {err_tag[13]} {err_tag[14]} {err_tag[15]}}
+  1150 {{err_counts[0]} {err_counts[1]} {err_counts[2]} {err_counts[3]} {err_counts[4]} {err_counts[5]} {err_counts[6]} {err_counts[7]} {err_counts[8]} {err_counts[9]} {err_counts[10]} {err_counts[11]} {err_counts[17]} {err_counts[18]} {err_counts[19]} {err_counts[20]} {err_counts[21]} {err_counts[22]} {err_counts[23]} {err_counts[29]} {err_counts[35]} {err_counts[41]} {err_counts[47]} {err_counts[48]} {err_counts[49]} {err_counts[50]} {err_counts[51]} {err_counts[52]} {err_counts[53]} {m_wreq_opcode[1]} {m_wreq_opcode[2]} {m_wreq_opcode[3]}}
   1151 {{err_type[2]}}
   1153 {{err_counts[16]}}
   1158 {m_wreq_allow_retry {m_wreq_opcode[0]}}
