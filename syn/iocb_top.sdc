@@ -47,10 +47,12 @@ set inputs [all_inputs -no_clocks]
 set_input_delay -clock $clk_name {*}$port_reference -max 600 $inputs
 set_output_delay -clock $clk_name {*}$port_reference -max 600 [all_outputs]
 
-set repo_dir [expr {[info exists ::env(REPO_DIR)] ? $::env(REPO_DIR) : "[file dirname [info script]]/.."}]
-set budget_file $repo_dir/syn/budgets/$::env(DESIGN_NAME).sdc
+# UNIT BUDGETS
 # A port that the unit no longer has is skipped, so that a unit whose RTL
 # has changed since the budgets were made can still be synthesized.
+set repo_dir [expr {[info exists ::env(REPO_DIR)] ? $::env(REPO_DIR) : "[file dirname [info script]]/.."}]
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : [current_design]}]
+set budget_file $repo_dir/syn/budgets/$design.sdc
 if {[file exists $budget_file]} {
   source $budget_file
   foreach {delay ports} $input_budgets {

@@ -26,7 +26,8 @@ stat=$(ls "$work"/reports/asap7/$nickname/base/synth_stat.txt)
     END { for (macro in count) { print count[macro], macro; found = 1 } if (!found) print "none" }' "$stat"
 } > "$report"
 
-DESIGN=$design DESIGN_NAME=$design REPO_DIR=$(realpath "$(dirname "$0")"/..) RESET_UNTIMED=1 NETLIST=$results/1_2_yosys.v SDC_FILE=$(dirname "$0")/iocb_top.sdc \
+DESIGN=$design DESIGN_NAME=$design REPO_DIR=$(realpath "$(dirname "$0")"/..) RESET_UNTIMED=1 \
+  NETLIST=$results/1_2_yosys.v SDC_FILE=$(dirname "$0")/iocb_top.sdc \
   sta -no_init -exit "$(dirname "$0")"/report.tcl >> "$report" 2>&1
 
 # check_setup prints nothing when every check passes.

@@ -234,8 +234,9 @@ of memory at 60% of its first pass. A hold figure marked (WC) fell at WC.
 no unit has been laid out with the present SDC. The RTL of the APB
 registers, address map, snoop engine, error unit and reorder unit has not
 changed since 22c6362, whose SDC differs from that of 034a079 only in a
-comment, and `syn/config.mk` has changed since only for the two trackers. The layout status and what was tried are in
-Microarchitecture, sections Layout and Known limitations.
+comment, and `syn/config.mk` has changed since only for the two trackers.
+The layout status and what was tried are in Microarchitecture, sections
+Layout and Known limitations.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
