@@ -797,13 +797,15 @@ watch are these:
 
 ``make synth`` runs the synthesis step of the stock OpenROAD flow for ASAP7
 on the mid and full builds (``syn/config.mk``) and times the netlist with
-OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every data port has a
-600 ps maximum external delay. The minimum delays (50 ps in and out, from
-the clock arrival at a flop of the unit) only matter for hold, which is
-checked in layout. The reset input is not
-timed before placement, because its net is not buffered until then. No wires
-or clock skew are modelled at this step, so the slacks below are optimistic.
-The report of a build is ``build/synth/<build>/report.txt``.
+OpenSTA at the slow corner against ``syn/iocb_top.sdc``. Every block pin has
+a 600 ps maximum external delay, and the minimum delays only matter for
+hold, which is checked in layout. The reset input is not timed before
+placement, because its net is not buffered until then. No wires or clock
+skew are modelled in this report, so its slacks are optimistic for paths
+between units. ``make sta-mid`` times the mid netlist again with both (see
+Layout, section Budgets between units). The report of a build is
+``build/synth/<build>/report.txt``. A unit synthesized alone
+(``make synth-unit-<build>-<unit>``) gets the port budgets of that section.
 
 Both builds are synthesized hierarchically with Yosys's own Verilog reader.
 Modules above about 200 gate equivalents keep their boundary, and ABC maps a
@@ -1499,27 +1501,21 @@ Layout
 The mid build alone has over 170,000 cells, so we lay the block out unit by
 unit. ``make pnr-<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit
 with the synthesis config and SDC, ``DESIGN_NAME`` set to the unit's module
-and the unit's parameters taken from its row in the Makefile. Every port delay of a unit is taken from the clock arrival at one flop of
-the unit, the first flop by name (``set_input_delay -reference_pin`` and
-``set_output_delay -reference_pin``), with 600 ps maximum and 50 ps minimum
-for inputs, reset and outputs alike. A unit input is launched, and an output
-captured, by a flop of another unit behind its own clock tree, and the units
-are to be assembled under one balanced tree, so that flop is clocked about
-when the reference flop is. The 50 ps minimum is the clock-to-output time of
-the launching flop, a little under that of the library's flops at BC. Before
-the clock tree is built the reference arrival is the ideal edge, so the
-synthesis reports are unchanged by this. This treats each unit edge like a
-chip port, which is stricter than most paths between units and looser than
-a few. The address map has no clock port and is timed from a virtual clock
-of the same period. The corners are WC (slow) and BC (fast). A
-register-file macro is placed inside the unit that owns its RAM, with a halo
-of 2 um.
+and the unit's parameters taken from its row in the Makefile. The address
+map has no clock port and is timed from a virtual clock of the same period.
+The corners are WC (slow) and BC (fast). A register-file macro is placed
+inside the unit that owns its RAM, with a halo of 2 um.
 
-Skew between the trees of two units is not seen by a unit run, so the
-assembly must keep it small. Earlier runs took the minimum input delay from
-the ideal edge, first 50 ps and then 150 ps, and hold repair at the clock
-tree step ran out of buffers on the front end and on the write tracker (see
-Hold at the clock tree step).
+Every port delay of a unit is taken from the clock arrival at one flop of
+the unit, the first flop by name (``set_input_delay -reference_pin`` and
+``set_output_delay -reference_pin``). A unit input is launched, and an
+output captured, by a flop of another unit behind its own clock tree, and
+the units are to be assembled under one balanced tree, so that flop is
+clocked about when the reference flop is. Before the clock tree is built the
+reference arrival is the ideal edge. Earlier runs took the minimum input
+delay from the ideal edge, first 50 ps and then 150 ps, and hold repair at
+the clock tree step ran out of buffers on the front end and on the write
+tracker (see Hold at the clock tree step).
 
 ``syn/pnr_report.sh`` reads the flow's reports and metrics and writes
 ``build/pnr/<unit>/report.txt``. A run passes when the route step's own check
@@ -1528,6 +1524,189 @@ neither the worst setup path nor the worst hold path over both corners has
 negative slack. A missing report, section or figure fails the run, and so does
 a finish report older than the log of an earlier step, which is left from a
 previous run.
+
+Budgets between units
+~~~~~~~~~~~~~~~~~~~~~
+
+A path between two units is checked in two runs, the driving unit's up to
+its output port and the receiving unit's from its input port. The maximum
+delays of the two ports must leave the wire between the units and the skew
+between their clock trees, so for every net between two units
+
+    output budget of the driver + input budget of the receiver >= 2,222 ps + allowance
+
+The allowance is 78 ps into a unit with flops. The address map has none
+and passes every path on to a unit that captures it, so it gets only the
+28 ps of wire. The two parts are these:
+
+* 28 ps of wire, the Elmore delay of 100 um of signal wire with the
+  platform's RC (0.0323 kOhm and 0.173 fF per um). 100 um is about the
+  distance between the centres of two neighbouring units of the mid build,
+  whose dies are 60 to 120 um on a side.
+* 50 ps of skew between the trees of two units. A unit tree has up to about
+  500 ps of insertion delay at WC (244 to 493 ps in the write tracker at the
+  small build), and a top-level tree that balances the roots of the units
+  should match them to about a tenth of that.
+
+``make budgets`` runs ``syn/interunit.tcl``, which times the units-kept
+netlist of the mid build (``make synth-mid``) at WC with the allowance on
+every net between units. For each such net it takes the arrival at the
+driving pin and the worst slack at the receiving unit's pins. The slack is
+shared equally by the units on the worst path through the net, which gives
+each unit half on a path from a flop of one unit to a flop of the next.
+Some paths pass through a unit without a flop, such as every path through
+the address map and the snoop engine's same-cycle hold check (``wt_commit``
+to ``snp_hold``), and then each unit on the path gets its share. A unit with
+flops takes the skew on every input, so a path through such a unit is
+charged the skew once more, and that is taken from the path's slack before
+it is shared. Because one budget serves every path through a port, the
+script also looks at the worst path that passes through the driving or the
+receiving unit and moves the split towards it, by at most half of the worst
+path's own split. The input budget of a receiving port is the arrival plus
+the allowance plus the share of the units before it, and the output budget
+of a driving port is the period less the arrival and that share, taken over
+all of its receivers. A net with no timed path, such as a constant bit,
+gets half of the period and allowance on each side. No budget is below
+130 ps (50 ps of clock to output plus the allowance), and the script reports
+an error if any pair of budgets leaves less than the allowance.
+
+The budgets are written as one file per unit under ``syn/budgets``, and
+``syn/iocb_top.sdc`` applies the file of the unit it constrains. A run of
+``make budgets`` takes about 15 minutes. The files must be made again when
+the ports of a unit or the logic near them change. A budgeted port that a
+unit no longer has is skipped, and a port without a budget gets the block
+budget. A unit synthesized alone at another build gets the budgets of the
+port bits that the mid build has.
+
+Each unit was synthesized alone at the mid build with these budgets
+(``make synth-unit-mid-<unit>``, RTL of 8c7d688) and timed at WC before
+placement:
+
+.. list-table:: Units alone with the unit budgets, mid build, ASAP7 slow corner, 2.222 ns
+   :header-rows: 1
+   :widths: 24 12 50 14
+
+   * - Unit
+     - Cells
+     - Worst path (start to end)
+     - Slack (ps)
+   * - address map
+     - 4,111
+     - ``aw_addr[30]`` to ``aw_type[1]``
+     - +72.1
+   * - APB registers
+     - 4,794
+     - ``regions_reg[363]`` to ``cfg_regions[363]``
+     - +267.7
+   * - front end
+     - 14,251
+     - ``s_axi_awaddr[31]`` to ``aw_map_addr[31]``
+     - +53.2
+   * - error unit
+     - 2,998
+     - ``log_clear`` to ``log_addr_reg[11]``
+     - +434.3
+   * - fabric port
+     - 12,088
+     - ``s_wb_valid`` to ``atomic_sent_valid``
+     - +73.3
+   * - maintenance and atomics
+     - 2,926
+     - ``wt_retire_valid`` to ``rt_go_index_reg[1]``
+     - +252.7
+   * - ordering table
+     - 43,481
+     - ``s_wkey_rtype[0]`` to ``wkey_rtype_reg[0]``
+     - +123.1
+   * - read tracker
+     - 28,358
+     - ``atomic_sent_valid`` to ``g_tracker[10].u_entry/state_reg[0]``
+     - +144.6
+   * - reorder unit
+     - 21,483
+     - ``u_bresp/u_free_list/head_valid_reg`` to ``s_bburst_ready``
+     - +265.2
+   * - snoop engine
+     - 4,888
+     - ``wt_commit_valid`` to ``snp_hold_valid``
+     - +9.3
+   * - write tracker
+     - 37,930
+     - ``m_wb_ready`` to ``m_wb_valid``
+     - -20.3
+
+The write tracker misses by 20.3 ps on the path from ``m_wb_ready`` to
+``m_wb_valid``, which starts at a flop of the fabric port and ends at its
+dispatch error counter (+493.4 ps in the whole netlist with the allowance).
+The budgets of these two ports are set by other paths through them, so the
+split does not give the write tracker its share of this one, and its run is
+also charged the skew at ``m_wb_ready``. The snoop engine's hold check has
+the least slack of the units that meet the clock.
+
+The other delays are the same for every unit:
+
+=========================  =================================================
+Constraint                 Value
+=========================  =================================================
+block pins, maximum        600 ps in and out
+unit inputs, minimum       50 ps (the clock-to-output time of the launching
+                           flop and its buffer, a little under that of the
+                           library's flops at BC)
+unit outputs, minimum      -50 ps, so every output holds until 50 ps after
+                           the edge, as the inputs assume
+reset                      the same as the other inputs
+input driving cell         ``BUFx2_ASAP7_75t_R``, the flow's port buffer
+output load                18 fF, the 100 um wire and one gate input
+=========================  =================================================
+
+Note that the driving cell adds its own delay (about 16 ps at WC) after the
+input budget, which already holds the driver's delay, so a unit run is that
+much pessimistic on its inputs. The skew between unit trees is not in the
+hold checks of a unit run. It is seen only in the hold check of the whole
+netlist below, which comes before any hold repair.
+
+``make sta-mid`` times the same netlist with the allowance as clock
+uncertainty (50 ps for setup and for hold) and the 28 ps and 17.3 fF on
+every net between units, setup at WC and hold at BC, and writes the worst
+slack of each pair of units and the worst paths between units to
+``build/sta/mid/report.txt``. Paths from and to the block pins keep their
+600 ps. The reset is left out, because its net is not buffered before
+layout and every unit takes it from the block pin.
+
+On the units-kept mid netlist of the present RTL (``make synth-mid`` at
+8c7d688) it gives the figures below. Every pair of units meets setup, the
+write tracker's device turn into the maintenance unit (the full build's
+worst path) with +576.1 ps.
+
+.. list-table:: Paths between units, mid build, before placement
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Check
+     - Worst slack
+     - Path (start to end)
+   * - setup at WC
+     - +171.4 ps
+     - ``s_axi_awaddr[31]`` through the AW splitter and the address map into
+       ``u_axi_front/u_aw_split/lines_left_reg[1]``
+   * - hold at BC into flops
+     - +14.5 ps
+     - ``u_write_tracker/u_report/u_protocol_count/count_reg[5]`` to
+       ``u_error_unit/increment_reg[78]``
+   * - hold at BC into macros
+     - -41.0 ps
+     - ``u_axi_front/u_wdata/done_mask_reg[11]`` to a write data pin of the
+       write tracker's mask RAM
+
+Every hold violation between units is on the write data of a register-file
+macro, whose library hold time is 50 ps. The write tracker, read tracker and
+reorder unit have 847 such receiving pins below zero, fed by the front end,
+the fabric port and the ordering table. A unit run sees these pins with the
+50 ps input assumption and no skew, so its hold repair only adds the unit's
+own margin (``HOLD_SLACK_MARGIN``, 20 ps in the trackers and none in the
+reorder unit). With 50 ps of skew between the trees such a path can still
+miss hold by up to 30 ps in the trackers and 50 ps in the reorder unit after
+assembly.
 
 Unit sizes
 ~~~~~~~~~~
@@ -1554,8 +1733,8 @@ build, because the reorder unit's own registers (7 flops and their reset
 gates) fall below the keep size and are flattened into the top. They are laid
 out with the reorder unit. The wiring would be placed by an assembly that
 takes the laid-out units as blocks, the flow's hierarchical route, which we
-have not run. Until then the paths between units are covered only by the unit
-budgets of the SDC.
+have not run. Until then the paths between units are covered by the unit
+budgets and by ``make sta-mid`` on the synthesized netlist.
 
 Hold at the clock tree step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1964,10 +2143,11 @@ tracker and the maintenance unit, and it was not tried.
 Layout status
 ~~~~~~~~~~~~~
 
-Nine of the eleven units pass ``make pnr-<unit>`` at the mid build with
-the RTL and SDC of this commit, the ordering table (46,257 cells, +445.2 ps
-setup at WC, +23.4 ps hold) among them. The write and read trackers, which
-hold the register-file macros, do not. Each was run three times, and the
+No unit has been laid out with the unit budgets of the present SDC. With
+the RTL of this commit and the SDC before the budgets, nine of the eleven
+units passed ``make pnr-<unit>`` at the mid build, the ordering table
+(46,257 cells, +445.2 ps setup at WC, +23.4 ps hold) among them. The write
+and read trackers, which hold the register-file macros, did not. Each was run three times, and the
 README's layout table gives the best attempt and the last one.
 
 * The second attempts (tracker RTL of 8dcd7d7) passed the clock tree step

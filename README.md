@@ -126,14 +126,21 @@ These targets run outside CI:
 - `make synth-<build>` synthesizes a build for ASAP7 with its units kept and
   times it with OpenSTA at the slow corner, and writes the cells, flops,
   macros and worst path of each unit to `build/synth/<build>/report.txt`.
-  `make synth-unit-<build>-<unit>` synthesizes one unit alone with every
-  port budgeted 600 ps (see Microarchitecture, section Timing at 450 MHz).
+  `make synth-unit-<build>-<unit>` synthesizes one unit alone with the port
+  budgets of `syn/budgets`, which `make budgets` derives from the mid
+  netlist so that the two units on every path between units leave room for
+  the wire and the skew between their clock trees (see Microarchitecture,
+  section Budgets between units).
+- `make sta-mid` times the units-kept mid netlist with that wire and skew
+  allowance, setup at WC and hold at BC, and writes the worst paths between
+  units to `build/sta/mid/report.txt`.
 - `make pnr-<unit>` lays out one unit at the build and utilization of its
   row in the Makefile, and `make pnr` lays out every unit in turn. The block
   is laid out unit by unit, every unit at the mid build with its full
   tracker counts, because the mid build alone has about 180,000 cells and
-  each unit has at most 44,330 there (`make synth-mid`). The top holds only
-  the wiring between the units and has no run of its own.
+  each unit has at most 44,330 there (`make synth-mid`). Each run uses the
+  unit's port budgets. The top holds only the wiring between the units and
+  has no run of its own.
   `syn/pnr_report.sh` fails a run on an unrouted net, a DRC violation,
   negative setup or hold slack at WC or BC, or a missing or stale report
   (see Microarchitecture, section Layout).
@@ -223,11 +230,13 @@ ordering table figures leave out the 20, 6 and 32 minutes their finished
 global routing waited for memory before detailed routing, and the ordering
 table's leave out a first detailed routing that the kernel ended for want
 of memory at 60% of its first pass. A hold figure marked (WC) fell at WC.
-034a079 has the RTL and SDC of this commit. The RTL of the APB registers, address map, snoop engine, error unit
-and reorder unit has not changed since 22c6362, whose SDC differs from the
-present one only in a comment, and `syn/config.mk` has changed since only
-for the two trackers. The layout status and what was tried are in
-Microarchitecture, sections Layout and Known limitations.
+034a079 has the RTL of this commit and the SDC before the unit budgets, so
+no unit has been laid out with the present SDC. The RTL of the APB
+registers, address map, snoop engine, error unit and reorder unit has not
+changed since 22c6362, whose SDC differs from that of 034a079 only in a
+comment, and `syn/config.mk` has changed since only for the two trackers.
+The layout status and what was tried are in Microarchitecture, sections
+Layout and Known limitations.
 
 | Gate-level check, small build netlist | Result | Measured by |
 |---|---|---|
@@ -269,10 +278,22 @@ reading, or a point that is not met. The tests that fail are listed in
   regress pass on the RTL of 0c4b230, but `make pnr` does not pass for the
   two trackers, and a read can still return or wait for a younger write
   (the first entry and the next one).
-- Layout is not finished. Nine of the eleven units pass `make pnr-<unit>`,
-  and the write and read trackers did not route in three attempts, the
-  last ones failing in global routing and at the clock tree step (see
-  Microarchitecture, section Known limitations).
+- Layout is not finished. No unit has been laid out with the unit budgets
+  of the present SDC. With the SDC before them nine of the eleven units
+  passed `make pnr-<unit>`, and the write and read trackers did not route
+  in three attempts, the last ones failing in global routing and at the
+  clock tree step (see Microarchitecture, section Known limitations).
+- With the unit budgets the write tracker misses the clock alone before
+  placement by 20.3 ps at the mid build, from `m_wb_ready` to `m_wb_valid`
+  on a path that starts and ends in the fabric port. Every other unit meets
+  it, the snoop engine with +9.3 ps (see Microarchitecture, section Budgets
+  between units).
+- Hold between units is not met at the register-file macros. A unit run
+  does not see the skew between unit trees, and `make sta-mid` finds the
+  macro write data of the write tracker, read tracker and reorder unit up
+  to 41.0 ps short of hold at BC before any repair, so such a path can
+  still miss by up to 50 ps after assembly (see Microarchitecture, section
+  Budgets between units).
 - Mixed reads and writes of one ID reach only 74 to 75% of the R bus at the
   full build, because a read is not allocated while an earlier write burst
   of its ID still has lines to allocate (see Microarchitecture, section
