@@ -97,7 +97,7 @@ module iocb_read_tracker #(
   `include "iocb_defs.vh"
 
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
-  localparam PAGE_WIDTH = ADDR_WIDTH - IOCB_PAGE_OFFSET;
+  localparam PAGE_WIDTH = (ADDR_WIDTH > IOCB_PAGE_OFFSET) ? ADDR_WIDTH - IOCB_PAGE_OFFSET : 1;
   localparam PENDING = 4;  // active AR, two queued, input
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);

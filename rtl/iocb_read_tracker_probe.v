@@ -30,7 +30,9 @@ module iocb_read_tracker_probe #(
 
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam GROUP_ROWS = 16;
-  localparam PAGE_WIDTH = LINE_ADDR_WIDTH - (IOCB_PAGE_OFFSET - IOCB_LINE_OFFSET);
+  localparam PAGE_LINE_WIDTH = IOCB_PAGE_OFFSET - IOCB_LINE_OFFSET;
+  // Proofs run with fewer address bits than a page holds.
+  localparam PAGE_WIDTH = (LINE_ADDR_WIDTH > PAGE_LINE_WIDTH) ? LINE_ADDR_WIDTH - PAGE_LINE_WIDTH : 1;
   localparam PENDING = 4;  // active AR, two queued, input
   localparam PROBE_GROUPS = (READ_TRACKERS + GROUP_ROWS - 1) / GROUP_ROWS;
 

@@ -62,6 +62,7 @@ module iocb_formal_read #(
   `include "iocb_defs.vh"
 
   localparam LINE_ADDR_WIDTH = ADDR_WIDTH - IOCB_LINE_OFFSET;
+  localparam PAGE_WIDTH = (ADDR_WIDTH > IOCB_PAGE_OFFSET) ? ADDR_WIDTH - IOCB_PAGE_OFFSET : 1;
   localparam WT_INDEX_WIDTH = $clog2(WRITE_TRACKERS);
   localparam RT_INDEX_WIDTH = $clog2(READ_TRACKERS);
   localparam BEATS_PER_LINE = IOCB_LINE_WIDTH / DATA_WIDTH;
@@ -86,7 +87,7 @@ module iocb_formal_read #(
   input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   input wire wt_probe_aged;
   input wire [3:0] ar_pending_valid;
-  input wire [4*(ADDR_WIDTH-IOCB_PAGE_OFFSET)-1:0] ar_pending_page;
+  input wire [4*PAGE_WIDTH-1:0] ar_pending_page;
   input wire rt_alloc_order_point;
   input wire [READ_TRACKERS-1:0] rt_may_issue;
   input wire [READ_TRACKERS-1:0] rt_order_point;
