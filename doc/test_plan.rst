@@ -248,11 +248,7 @@ Tests
        (FIXED, a three-beat WRAP or unmapped). Reads accepted before the
        first write must complete while its grant is held, a read behind a
        write of its line must be sent no earlier than its write-back, and
-       R order, data and ordering points come from the scoreboard. The full
-       build fails (see the known issues). There the home granted the
-       younger write of the read's line before it answered the read, then
-       held the read as H4 requires, and the write-back waited for the held
-       first write, which was accepted after the read.
+       R order, data and ordering points come from the scoreboard.
    * - atomic beside a read burst
      - top_sweep_atomic_reads_small, _mid
      - held two-line reads take all but two read trackers, then a four-line
@@ -314,7 +310,7 @@ Tests
        cycles and answers reads in sixty, so X is granted while the read is
        outstanding and the home holds the read (H4). The read must complete
        while the grant of Y is held, because both writes were accepted after
-       it. Both builds fail (see the known issues).
+       it.
    * - chain retire and a new access of its line
      - top_chain_retire_small, _mid, _full
      - writes of ID 1 are let go together, either three writes of line X,
@@ -395,8 +391,7 @@ Tests
        of 4, the 60-cycle read, one line of R beats and a margin of 24). Its
        R data must equal the last READ_DATA of its line and the line as it
        was before the writes, and each B of ID 3 must follow the release of
-       Y, or the B before it, within 40 cycles. Both builds fail (see the
-       known issues).
+       Y, or the B before it, within 40 cycles.
    * - younger writes of another stream
      - top_younger_other_stream_small, _mid
      - as above with the writes from ID 5, or from ID 3 with ID-based
@@ -405,8 +400,7 @@ Tests
        same-ID test. A write of ID 5 may take ownership while the read is
        outstanding, so the read may wait for the write-back of X (H4). Its
        bound then runs from that write-back plus one line of beats and the
-       margin, and the scoreboard checks its data. Both builds fail the cases
-       with ID 3 (see the known issues).
+       margin, and the scoreboard checks its data.
    * - replay while a younger write waits
      - top_younger_replay_small, _mid
      - a write of ID 3 to line Z is held, then a read of ID 3 to X, writes of
@@ -435,8 +429,7 @@ Tests
        per read ahead of it, or for a read of another ID within that margin
        of the write-back of X. The reads of the write's ID must return the
        line from before the write. The write's B must come within 42 cycles
-       of the last READ_DATA of the older reads. Both builds fail the cases
-       with a write of ID 3 (see the known issues).
+       of the last READ_DATA of the older reads.
    * - other writes beside reads of one line
      - top_younger_write_rate_small, _mid
      - four reads of a line wait at the home, and a write of ID 7 waits
@@ -467,8 +460,7 @@ Tests
        24), without waiting for the grant of Y. The write of X must ask for
        ownership after the last READ_DATA of X, X must come back as it was
        before the write, and both B of ID 3 must follow the release of Y
-       within 40 cycles each. The ownership hold is not built, so both
-       builds are listed as known issues.
+       within 40 cycles each.
    * - device read across a region change
      - top_hold_device_region_small, _mid
      - region 7 makes eight pages device. A device read of ID 4 to line X is
@@ -479,8 +471,7 @@ Tests
        must not hang. The device read must send READ_DEVICE twice and end
        with OKAY and the line from before the write. The write of X must ask
        for ownership after the READ_DATA, and the device write must leave
-       after it. Both B of ID 2 must be OKAY. The ownership hold is not
-       built, so both builds are listed as known issues.
+       after it. Both B of ID 2 must be OKAY.
    * - later writes across a region change under a device read
      - top_region_change_hang_small, _mid, _full,
        top_region_change_timeout_small, _mid
@@ -555,9 +546,7 @@ Tests
        of cycles), and last with W offered 24 cycles ahead of an AW that is
        held back. B must be valid only from the cycle after the handshake of
        its burst's last W beat, stay stable without BREADY and carry DECERR,
-       SLVERR or OKAY as its burst requires in per-ID order. B of every
-       locally completed burst comes too early, so all three builds are
-       listed as known issues.
+       SLVERR or OKAY as its burst requires in per-ID order.
    * - W before AW
      - top_w_before_aw_small, _mid, _full
      - each burst of the test above offers its W beats while its AW is held
@@ -579,8 +568,7 @@ Tests
        so the line must use the new value. RRESP, RUSER, RID, RLAST and
        RDATA must stay stable while RREADY is low. Lines with DATA_ERROR or
        NONEXISTENT and poison must return SLVERR or DECERR with RUSER 0
-       under both settings. The setting is taken per beat, so all three
-       builds are listed as known issues.
+       under both settings.
    * - outputs in every cycle of reset
      - top_irq_in_reset_small, _mid, _full
      - from power-up with random flop state and through every later reset,
@@ -589,8 +577,7 @@ Tests
        cycle with ``rst_n`` low, the first one included. With INT_MASK
        0x3FF an AW to an unmapped page raises ``irq``, and ``rst_n`` is held
        low for 1, 2 or 3 cycles, 0 to 2 cycles later. ``irq`` must be low
-       after reset. It is high in the first cycle of reset, so all three
-       builds are listed as known issues.
+       after reset.
    * - B after the last W beat, behind tracked writes
      - top_local_b_after_w_small, _mid
      - an unmapped INCR burst of 16 beats, a FIXED burst of 8 beats, a
@@ -793,8 +780,9 @@ a minute.
        commits the line and the home applies its write-back late, so a CPU
        request snoops the bridge while only the read is there. SNP_SHARE
        must not replay the read, and SNP_INVALIDATE must. A relaxed read is
-       sent as READ_ONCE, returns while the older write still waits, and a
-       younger write's commit does not replay it.
+       sent as READ_ONCE and returns while the older write still waits. A
+       younger write of its line must not ask for ownership while the read's
+       answer is held, and its commit does not replay the read.
    * - top_read_resend_small, _full
      - A watched read is retried and its CREDIT_GRANT is held. If the older
        write commits first, the read must be sent again as READ_ONCE.
@@ -1750,7 +1738,7 @@ test:
        first waiting AW must be taken in the cycle of that B handshake or
        the next. The same for read trackers, read data, RLAST and AR. A
        second round stops B or R for 30 cycles after the commit or the data.
-       Runs at small and mid, and fails (see the known issues).
+       Runs at small and mid.
    * - top_meet_retry_grant
      - the RETRY of one write meets the GRANT_DATA of another from two
        cycles before to two after. Then a RETRY is followed by its
@@ -2784,6 +2772,15 @@ Not covered yet
   waits inside the ordering table are not bounded. Neither bound is shown
   to be tight, and neither property runs in simulation, because the
   testbench's home model is slower than the bounds.
+* The read probe is checked at the top level only. In the owner proof its
+  results are free inputs, and the progress task assumes that every read
+  accepted before a write has reached the ordering table
+  (``wt_reads_in``). The page compare with the ARs still in the front end
+  is covered by ``top_read_burst_younger_own_small`` and ``_mid``, and no
+  proof includes the front end.
+* A replay sent after a younger write of its line passed its probe can be
+  held at the home behind that write's write-back
+  (``top_younger_replay_*``, ``top_younger_data_edge_*``, known issues).
 * The slot-order wait of the old snoop engine, a parked snoop answered after
   24 cycles, was found by a deeper bounded run of the snoops task and is
   reproduced by ``snoop_engine_directed_small``, but by no top-level test.
