@@ -2219,6 +2219,9 @@ the rules below to the home model of the owner proof.
    * - Read probe result after the probe leaves on ``wt_probe``, for every
        probe, and the result is a pass while the write is counted
      - 3
+   * - Every read accepted before a write has reached the ordering table
+       (``wt_reads_in``)
+     - 0
 
 The ordering table keeps ``wt_may_request`` and ``wt_may_commit`` of a live
 write set once they are set, and gives ``wt_may_request`` to no tracker
@@ -2343,7 +2346,8 @@ assumptions of the port proof encode H1 and H9 only.
   result comes only for an ATOMIC message that has left, once. No
   assumption restricts the order or timing of grants, retries, snoops,
   commits (``wt_may_commit`` and the chain inputs are free) or the port's
-  ready signals. The read probe results (``rt_probe_*``) are free too.
+  ready signals. The read probe results (``rt_probe_*``) and
+  ``wt_reads_in`` are free too.
 * Read tracker proof (``iocb_read_home_env``). The ordering table allocates
   only the head of the read free list, with ``rt_alloc_index`` equal to
   ``rt_free_index`` (Allocation in the architecture notes). The reorder unit
@@ -2363,7 +2367,8 @@ assumptions of the port proof encode H1 and H9 only.
   ``rt_order_point``),
   snoop marks, commits, device turns, timeout ticks, the B handshake of an
   atomic, the ready signals, the write probes and the link stage read
-  (``wt_probe_*``, ``rt_link_*``) are free, except that ``m_rreq_spare``
+  (``wt_probe_*``, ``rt_link_*``) and the pending ARs
+  (``ar_pending_*``) are free, except that ``m_rreq_spare``
   comes only with ``m_rreq_ready`` and keeps ``m_rreq_ready`` high in the
   next cycle, as two credits in hand do.
 
