@@ -132,6 +132,7 @@ module tb_write_tracker #(
   logic wt_probe_valid;
   logic [WT_INDEX_WIDTH-1:0] wt_probe_index;
   logic [LINE_ADDR_WIDTH-1:0] wt_probe_line;
+  logic wt_probe_aged;
   logic rt_probe_valid;
   logic [WT_INDEX_WIDTH-1:0] rt_probe_index;
   logic rt_probe_blocked;
@@ -235,6 +236,7 @@ module tb_write_tracker #(
       .wt_probe_valid(wt_probe_valid),
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
+      .wt_probe_aged(wt_probe_aged),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked),

@@ -48,12 +48,17 @@ tiling. The top module is `iocb_top`. Software sees the block through
   the continuation path, and write-back at one line per cycle. A normal write
   commits only with an unreserved data credit for its write-back, and its
   tracker is freed only after the write-back has left.
+- A write asks for ownership of a line only after every read of that line
+  accepted or allocated before it has its answer, checked by a probe of the
+  read trackers, so the home never holds an older read behind a younger
+  write's grant.
 - Snoops with hold, release and miss, parked held snoops (several on one
   write, answered oldest first), reserved data and response credits, and
   replay marks on watched reads.
 - Speculative snapshot reads ahead of older writes, watch and replay (on a
   snoop-invalidate and on the bridge's own commit to the line), per-ID R
-  order, R beats for INCR and WRAP bursts of every size and alignment.
+  order, R beats for INCR and WRAP bursts of every size and alignment. A read
+  request takes its opcode and starts its watch in the cycle it leaves.
 - Far atomics (add, swap, compare-and-swap) sent at their ordering point as
   ATOMIC data messages, with B and the old value on R in the order of their
   ID.
@@ -66,7 +71,9 @@ tiling. The top module is `iocb_top`. Software sees the block through
   opcode, broken atomic form), fabric error codes, poison in both directions,
   write and read timeouts, the error log and counters (every error counted,
   and a count, its INT_STATUS bit and the log entry change in one cycle) and
-  the interrupt.
+  the interrupt. `CTRL.POISON_SLVERR` is taken once per line at the R port.
+- B of every burst, including barriers and locally completed bursts and
+  atomics, only after the burst's last W beat.
 - Reset in mid-traffic and AW, AR and APB accesses in the first cycle after
   reset.
 - AW and AR stall while `WRITE_TRACKERS` write bursts or `READ_TRACKERS` read
@@ -84,7 +91,7 @@ make -j$(nproc) mutants test lint elab coverage formal
 ```
 
 - `lint` runs Verilator `-Wall` and slang on each build. Its waivers are the
-  file-wide UNUSEDPARAM waiver in `rtl/iocb_waivers.vlt` and seven inline
+  file-wide UNUSEDPARAM waiver in `rtl/iocb_waivers.vlt` and eight inline
   UNUSEDSIGNAL waivers in the RTL, each with its reason beside it.
 - `test` runs every test in `dv/tests.list`, with line, branch and user
   coverage, and ends with a line `N passed, N failed`. Tests listed in
@@ -263,21 +270,25 @@ Each line is a missing feature, a gap in the tests, a weakness found by
 reading, or a point that is not met. The tests that fail are listed in
 `dv/known_issues.list` and reported as KNOWN by `make test`.
 
-- A read can wait for a write of its ID accepted after it, against the
-  specification, because the home holds the read until the younger write of
-  its line is written back, and that write-back waits in stream order. If
-  that write commits first, the read returns its bytes, which the
-  specification also forbids. Its rules cannot all be met against every
-  home they allow, so the fix needs a change to the specification as well
-  (see Microarchitecture, section Known limitations).
+- A replay can still wait for a write accepted after its read, against the
+  specification. A write that passed its read probe before a marked read
+  sent its replay may be granted first, and the home then holds the replay
+  (H4) until that write is written back, which can wait in stream order
+  (`top_younger_replay_*`, `top_younger_data_edge_*`, see Microarchitecture,
+  section Known limitations).
+- The read probe adds six cycles to a write's ownership request when the
+  write's data is already complete, so the ordered write rate at the full
+  build fell from 98.3% to 97.7% of the W bus.
 - The ordering table (+276.2 ps) and the read tracker (+131.6 ps) alone and
   the whole full build (+328.3 ps) stay below the 333 ps aim at the full
   build, on paths from the link stage and from the device turn (see
-  Microarchitecture, section Known limitations).
-- There is no release 1.0. Lint, test, elab, mutants, coverage, formal and
-  regress pass on the RTL of 0c4b230, but `make pnr` does not pass for the
-  two trackers, and a read can still return or wait for a younger write
-  (the first entry and the next one).
+  Microarchitecture, section Known limitations). These figures are from
+  the RTL before the read probe, the B wait for the last W beat and the R
+  port's poison choice, and the full build has not been synthesized since.
+- There is no release 1.0. `make pnr` has not passed for every unit on the
+  present RTL and SDC, the gate-level checks and `make regress` have not
+  been run on it, and a replay can still wait for a younger write (the
+  first entry).
 - Layout is not finished. No unit has been laid out with the unit budgets
   of the present SDC. With the SDC before them nine of the eleven units
   passed `make pnr-<unit>`, and the write and read trackers did not route
