@@ -3,7 +3,8 @@ set input_budgets {
   833 {{rt_ready[16]}}
   834 {{rt_ready[0]} {rt_ready[17]}}
   838 {{rt_ready[18]}}
-  841 {{rt_ready[1]} {rt_ready[10]}}
+  841 {{rt_ready[1]}}
+  842 {{rt_ready[10]}}
   843 {{rt_ready[19]}}
   847 {{rt_ready[11]}}
   849 {{rt_ready[6]} {rt_ready[13]}}
@@ -24,54 +25,58 @@ set input_budgets {
   885 {{rt_ready[21]}}
   887 {{rt_ready[22]}}
   890 {{rt_ready[15]} {rt_ready[28]}}
-  894 {{rt_ready[30]} {rt_ready[31]}}
-  988 {{s_rburst_id[5]} wt_bdone_valid}
+  907 {{rt_ready[30]}}
+  908 {{rt_ready[31]}}
+  983 {wt_bdone_valid}
+  988 {{s_rburst_id[5]}}
   990 {{s_rburst_id[0]} {s_rburst_id[3]}}
   991 {{s_rburst_id[2]} {s_rburst_id[4]}}
   992 {{s_rburst_id[1]}}
-  995 {{bar_bdone_bidx[1]}}
-  1001 {{s_bburst_id[1]} {s_bburst_id[2]} {s_bburst_id[3]} {s_bburst_id[4]} {s_bburst_id[5]}}
-  1003 {{s_bburst_id[0]}}
-  1006 {{bar_bdone_bidx[0]}}
-  1013 {bar_bdone_valid}
-  1015 {{bar_bdone_bidx[2]}}
+  1000 {{s_bburst_id[4]}}
+  1001 {{bar_bdone_bidx[3]} {s_bburst_id[2]}}
+  1002 {{bar_bdone_bidx[0]} {bar_bdone_bidx[1]} {s_bburst_id[0]} {s_bburst_id[1]} {s_bburst_id[3]}}
+  1007 {{bar_bdone_bidx[2]}}
+  1008 {{s_bburst_id[5]}}
   1018 {s_rburst_valid}
-  1019 {{bar_bdone_bidx[3]}}
-  1045 {m_b_ready}
-  1064 {{rt_resp_flat[39]} {rt_resp_flat[45]} {rt_resp_flat[47]} {rt_resp_flat[63]}}
-  1065 {{rt_resp_flat[15]} {rt_resp_flat[37]} {rt_resp_flat[43]} {rt_resp_flat[53]} {rt_resp_flat[55]} {rt_resp_flat[61]}}
-  1066 {{rt_resp_flat[5]} {rt_resp_flat[7]} {rt_resp_flat[11]} {rt_resp_flat[13]} {rt_resp_flat[21]} {rt_resp_flat[23]} {rt_resp_flat[29]} {rt_resp_flat[31]} {rt_resp_flat[33]} {rt_resp_flat[35]} {rt_resp_flat[41]} {rt_resp_flat[46]} {rt_resp_flat[49]} {rt_resp_flat[51]} {rt_resp_flat[57]} {rt_resp_flat[59]}}
-  1067 {{rt_resp_flat[1]} {rt_resp_flat[3]} {rt_resp_flat[9]} {rt_resp_flat[19]} {rt_resp_flat[25]} {rt_resp_flat[27]} {rt_resp_flat[36]} {rt_resp_flat[38]} {rt_resp_flat[42]} {rt_resp_flat[44]} {rt_resp_flat[52]} {rt_resp_flat[54]} {rt_resp_flat[60]} {rt_resp_flat[62]}}
-  1068 {{rt_resp_flat[4]} {rt_resp_flat[6]} {rt_resp_flat[12]} {rt_resp_flat[14]} {rt_resp_flat[17]} {rt_resp_flat[22]} {rt_resp_flat[28]} {rt_resp_flat[30]} {rt_resp_flat[32]} {rt_resp_flat[34]} {rt_resp_flat[40]} {rt_resp_flat[50]} {rt_resp_flat[56]} {rt_resp_flat[58]}}
-  1069 {{rt_resp_flat[0]} {rt_resp_flat[2]} {rt_resp_flat[8]} {rt_resp_flat[10]} {rt_resp_flat[20]} {rt_resp_flat[24]} {rt_resp_flat[26]} {rt_resp_flat[48]}}
-  1070 {{rt_resp_flat[16]} {rt_resp_flat[18]}}
-  1072 {{rt_poison[19]} {rt_poison[22]} {rt_poison[23]}}
-  1073 {{rt_poison[7]} {rt_poison[18]} {rt_poison[21]} {rt_poison[26]} {rt_poison[27]} {rt_poison[30]} {rt_poison[31]}}
-  1074 {{rt_poison[2]} {rt_poison[3]} {rt_poison[6]} {rt_poison[10]} {rt_poison[11]} {rt_poison[14]} {rt_poison[15]} {rt_poison[16]} {rt_poison[17]} {rt_poison[20]} {rt_poison[24]} {rt_poison[25]} {rt_poison[28]} {rt_poison[29]}}
-  1075 {{rt_poison[0]} {rt_poison[1]} {rt_poison[4]} {rt_poison[5]} {rt_poison[9]} {rt_poison[12]} {rt_poison[13]}}
-  1076 {{rt_poison[8]}}
-  1088 {s_bburst_valid}
-  1090 {m_r_ready}
-  1102 {{wt_bdone_bidx[0]}}
-  1106 {{s_bburst_lines[0]}}
-  1120 {{wt_bdone_bidx[1]}}
-  1127 {{wt_bdone_bidx[3]}}
-  1128 {{wt_bdone_bidx[2]}}
+  1019 {bar_bdone_valid}
+  1031 {m_b_ready}
+  1070 {{rt_resp_flat[39]} {rt_resp_flat[45]} {rt_resp_flat[47]}}
+  1071 {{rt_resp_flat[7]} {rt_resp_flat[13]} {rt_resp_flat[15]} {rt_resp_flat[23]} {rt_resp_flat[29]} {rt_resp_flat[31]} {rt_resp_flat[37]} {rt_resp_flat[43]} {rt_resp_flat[53]} {rt_resp_flat[55]} {rt_resp_flat[61]} {rt_resp_flat[63]}}
+  1072 {{rt_resp_flat[3]} {rt_resp_flat[5]} {rt_resp_flat[9]} {rt_resp_flat[11]} {rt_resp_flat[21]} {rt_resp_flat[27]} {rt_resp_flat[33]} {rt_resp_flat[35]} {rt_resp_flat[41]} {rt_resp_flat[49]} {rt_resp_flat[51]} {rt_resp_flat[57]} {rt_resp_flat[59]}}
+  1073 {{rt_resp_flat[1]} {rt_resp_flat[17]} {rt_resp_flat[19]} {rt_resp_flat[25]}}
+  1081 {s_bburst_valid}
+  1089 {{rt_resp_flat[6]} {rt_resp_flat[12]} {rt_resp_flat[14]} {rt_resp_flat[22]} {rt_resp_flat[30]} {rt_resp_flat[36]} {rt_resp_flat[38]} {rt_resp_flat[44]} {rt_resp_flat[46]} {rt_resp_flat[54]} {rt_resp_flat[60]} {rt_resp_flat[62]}}
+  1090 {m_r_ready {rt_resp_flat[2]} {rt_resp_flat[4]} {rt_resp_flat[8]} {rt_resp_flat[10]} {rt_resp_flat[20]} {rt_resp_flat[26]} {rt_resp_flat[28]} {rt_resp_flat[32]} {rt_resp_flat[34]} {rt_resp_flat[40]} {rt_resp_flat[42]} {rt_resp_flat[50]} {rt_resp_flat[52]} {rt_resp_flat[56]} {rt_resp_flat[58]}}
+  1091 {{rt_resp_flat[0]} {rt_resp_flat[16]} {rt_resp_flat[18]} {rt_resp_flat[24]} {rt_resp_flat[48]}}
+  1100 {{rt_poison[7]}}
+  1101 {{rt_poison[2]} {rt_poison[3]} {rt_poison[6]} {rt_poison[11]} {rt_poison[14]} {rt_poison[15]} {rt_poison[18]} {rt_poison[19]} {rt_poison[22]} {rt_poison[23]} {rt_poison[31]}}
+  1102 {{rt_poison[0]} {rt_poison[1]} {rt_poison[4]} {rt_poison[5]} {rt_poison[9]} {rt_poison[10]} {rt_poison[12]} {rt_poison[13]} {rt_poison[17]} {rt_poison[20]} {rt_poison[21]} {rt_poison[26]} {rt_poison[27]} {rt_poison[29]} {rt_poison[30]}}
+  1103 {{rt_poison[8]} {rt_poison[16]} {rt_poison[24]} {rt_poison[25]} {rt_poison[28]}}
+  1115 {{wt_bdone_bidx[1]}}
+  1119 {{wt_bdone_bidx[0]}}
+  1123 {{wt_bdone_bidx[2]}}
+  1124 {{wlast_bidx[1]}}
+  1125 {{wlast_bidx[0]}}
+  1127 {{wlast_bidx[3]}}
+  1129 {wlast_valid}
+  1130 {{wt_bdone_bidx[3]}}
+  1132 {{wlast_bidx[2]}}
   1133 {s_bburst_atomic}
-  1143 {{s_bburst_lines[1]} {s_bburst_lines[2]}}
-  1147 {{s_bburst_resp[0]} {s_bburst_resp[1]}}
-  1173 {{s_bburst_lines[3]}}
-  1175 {cfg_poison_slverr}
-  1176 {{s_bburst_lines[6]}}
+  1144 {{s_bburst_lines[1]}}
+  1146 {{s_bburst_resp[1]}}
+  1147 {{s_bburst_resp[0]}}
+  1149 {{s_bburst_lines[0]}}
+  1151 {{s_bburst_lines[2]}}
+  1174 {{s_bburst_lines[3]}}
+  1175 {{s_bburst_lines[6]}}
   1188 {{s_bburst_lines[5]}}
-  1199 {{s_bburst_lines[4]}}
+  1198 {{s_bburst_lines[4]}}
   1205 {{wt_bdone_resp[0]}}
   1213 {{wt_bdone_resp[1]}}
-  1219 {{wt_bdone_rt_index[3]}}
   1224 {{s_rburst_lines[0]}}
   1237 {{s_rburst_lines[1]}}
   1239 {{s_rburst_lines[2]} {s_rburst_lines[3]} {s_rburst_lines[5]}}
-  1240 {{s_rburst_lines[4]}}
+  1240 {{s_rburst_lines[4]} {wt_bdone_rt_index[3]}}
   1244 {{s_rburst_lines[6]}}
   1252 {{wt_bdone_rt_index[1]} {wt_bdone_rt_index[4]}}
   1253 {{wt_bdone_rt_index[0]} {wt_bdone_rt_index[2]}}
@@ -79,50 +84,54 @@ set input_budgets {
   1293 {{rdata_read_data[0]} {rdata_read_data[1]} {rdata_read_data[2]} {rdata_read_data[3]} {rdata_read_data[4]} {rdata_read_data[5]} {rdata_read_data[6]} {rdata_read_data[7]} {rdata_read_data[8]} {rdata_read_data[9]} {rdata_read_data[10]} {rdata_read_data[11]} {rdata_read_data[12]} {rdata_read_data[13]} {rdata_read_data[127]}}
   1308 {{s_rburst_burst[0]}}
   1315 {{rdata_read_data[14]} {rdata_read_data[15]} {rdata_read_data[16]} {rdata_read_data[17]} {rdata_read_data[18]} {rdata_read_data[19]} {rdata_read_data[20]} {rdata_read_data[21]} {rdata_read_data[22]} {rdata_read_data[23]} {rdata_read_data[24]} {rdata_read_data[25]} {rdata_read_data[26]} {rdata_read_data[27]} {rdata_read_data[28]} {rdata_read_data[29]} {rdata_read_data[30]} {rdata_read_data[31]} {rdata_read_data[32]} {rdata_read_data[33]} {rdata_read_data[34]} {rdata_read_data[35]} {rdata_read_data[36]} {rdata_read_data[37]} {rdata_read_data[38]} {rdata_read_data[39]} {rdata_read_data[40]} {rdata_read_data[41]} {rdata_read_data[42]} {rdata_read_data[43]} {rdata_read_data[44]} {rdata_read_data[45]} {rdata_read_data[46]} {rdata_read_data[47]} {rdata_read_data[48]} {rdata_read_data[49]} {rdata_read_data[50]} {rdata_read_data[51]} {rdata_read_data[52]} {rdata_read_data[53]} {rdata_read_data[54]} {rdata_read_data[55]} {rdata_read_data[56]} {rdata_read_data[57]} {rdata_read_data[58]} {rdata_read_data[59]} {rdata_read_data[60]} {rdata_read_data[61]} {rdata_read_data[62]} {rdata_read_data[63]} {rdata_read_data[64]} {rdata_read_data[65]} {rdata_read_data[66]} {rdata_read_data[67]} {rdata_read_data[68]} {rdata_read_data[69]} {rdata_read_data[70]} {rdata_read_data[71]} {rdata_read_data[72]} {rdata_read_data[73]} {rdata_read_data[74]} {rdata_read_data[75]} {rdata_read_data[76]} {rdata_read_data[77]} {rdata_read_data[78]} {rdata_read_data[79]} {rdata_read_data[80]} {rdata_read_data[81]} {rdata_read_data[82]} {rdata_read_data[83]} {rdata_read_data[84]} {rdata_read_data[85]} {rdata_read_data[86]} {rdata_read_data[87]} {rdata_read_data[88]} {rdata_read_data[89]} {rdata_read_data[90]} {rdata_read_data[91]} {rdata_read_data[92]} {rdata_read_data[93]} {rdata_read_data[94]} {rdata_read_data[95]} {rdata_read_data[96]} {rdata_read_data[97]} {rdata_read_data[98]} {rdata_read_data[99]} {rdata_read_data[100]} {rdata_read_data[101]} {rdata_read_data[102]} {rdata_read_data[103]} {rdata_read_data[104]} {rdata_read_data[105]} {rdata_read_data[106]} {rdata_read_data[107]} {rdata_read_data[108]} {rdata_read_data[109]} {rdata_read_data[110]} {rdata_read_data[111]} {rdata_read_data[112]} {rdata_read_data[113]} {rdata_read_data[114]} {rdata_read_data[115]} {rdata_read_data[116]} {rdata_read_data[117]} {rdata_read_data[118]} {rdata_read_data[119]} {rdata_read_data[120]} {rdata_read_data[121]} {rdata_read_data[122]} {rdata_read_data[123]}}
-  1320 {{rt_alloc_rbidx[4]}}
-  1332 {{rt_alloc_rbidx[0]} {rt_alloc_rbidx[1]} {rt_alloc_rbidx[2]} {rt_alloc_rbidx[3]}}
+  1319 {{rt_alloc_rbidx[4]}}
+  1333 {{rt_alloc_rbidx[0]} {rt_alloc_rbidx[1]} {rt_alloc_rbidx[2]} {rt_alloc_rbidx[3]}}
   1340 {{s_rburst_burst[1]} {s_rburst_len[0]} {s_rburst_len[1]} {s_rburst_len[2]} {s_rburst_len[3]} {s_rburst_len[4]} {s_rburst_len[5]} {s_rburst_len[6]} {s_rburst_len[7]}}
   1348 {{s_rburst_size[0]} {s_rburst_size[2]}}
   1350 {{s_rburst_addr[0]} {s_rburst_addr[1]} {s_rburst_addr[2]} {s_rburst_addr[3]} {s_rburst_addr[4]} {s_rburst_addr[5]} {s_rburst_addr[6]} {s_rburst_addr[7]} {s_rburst_addr[8]} {s_rburst_addr[9]} {s_rburst_addr[10]} {s_rburst_addr[11]} {s_rburst_resp[1]}}
   1353 {{s_rburst_size[1]}}
   1373 {{s_rburst_resp[0]}}
-  1565 {{rt_alloc_index[3]}}
+  1563 {{rt_alloc_index[3]}}
   1573 {{rt_alloc_index[0]} {rt_alloc_index[2]} {rt_alloc_index[4]}}
   1577 {{rt_alloc_index[1]}}
-  1645 {rt_alloc_valid}
+  1649 {rt_alloc_valid}
 }
 set output_budgets {
-  735 {rdata_read_valid}
-  1013 {m_r_last}
-  1014 {{m_r_data[0]} {m_r_data[1]} {m_r_data[2]} {m_r_data[3]} {m_r_data[4]} {m_r_data[5]} {m_r_data[6]} {m_r_data[7]} {m_r_data[8]} {m_r_data[9]} {m_r_data[10]} {m_r_data[11]} {m_r_data[12]} {m_r_data[13]} {m_r_data[14]} {m_r_data[15]} {m_r_data[16]} {m_r_data[17]} {m_r_data[18]} {m_r_data[19]} {m_r_data[20]} {m_r_data[21]} {m_r_data[22]} {m_r_data[23]} {m_r_data[24]} {m_r_data[25]} {m_r_data[26]} {m_r_data[27]} {m_r_data[28]} {m_r_data[29]} {m_r_data[30]} {m_r_data[31]} {m_r_data[32]} {m_r_data[33]} {m_r_data[34]} {m_r_data[35]} {m_r_data[36]} {m_r_data[37]} {m_r_data[38]} {m_r_data[39]} {m_r_data[40]} {m_r_data[41]} {m_r_data[42]} {m_r_data[43]} {m_r_data[44]} {m_r_data[45]} {m_r_data[46]} {m_r_data[47]} {m_r_data[48]} {m_r_data[49]} {m_r_data[50]} {m_r_data[51]} {m_r_data[52]} {m_r_data[53]} {m_r_data[54]} {m_r_data[55]} {m_r_data[56]} {m_r_data[57]} {m_r_data[58]} {m_r_data[59]} {m_r_data[60]} {m_r_data[61]} {m_r_data[62]} {m_r_data[63]} {m_r_data[64]} {m_r_data[65]} {m_r_data[66]} {m_r_data[67]} {m_r_data[68]} {m_r_data[69]} {m_r_data[110]} {m_r_data[111]} {m_r_data[112]} {m_r_data[113]} {m_r_data[114]} {m_r_data[115]} {m_r_data[116]} {m_r_data[117]} {m_r_data[119]} {m_r_data[122]} {m_r_data[123]} {m_r_data[124]} {m_r_data[125]} {m_r_data[126]} {m_r_data[127]} {m_r_id[0]} {m_r_id[1]} {m_r_id[2]} {m_r_id[3]} {m_r_id[5]} m_r_poison {m_r_resp[0]} {m_r_resp[1]}}
-  1015 {{m_r_data[70]} {m_r_data[71]} {m_r_data[72]} {m_r_data[73]} {m_r_data[74]} {m_r_data[75]} {m_r_data[76]} {m_r_data[77]} {m_r_data[78]} {m_r_data[79]} {m_r_data[80]} {m_r_data[81]} {m_r_data[82]} {m_r_data[83]} {m_r_data[84]} {m_r_data[85]} {m_r_data[86]} {m_r_data[87]} {m_r_data[88]} {m_r_data[89]} {m_r_data[90]} {m_r_data[91]} {m_r_data[92]} {m_r_data[93]} {m_r_data[94]} {m_r_data[95]} {m_r_data[96]} {m_r_data[97]} {m_r_data[98]} {m_r_data[99]} {m_r_data[100]} {m_r_data[101]} {m_r_data[102]} {m_r_data[103]} {m_r_data[104]} {m_r_data[105]} {m_r_data[106]} {m_r_data[107]} {m_r_data[108]} {m_r_data[109]}}
-  1020 {{m_r_id[4]}}
-  1032 {{m_r_data[118]} {m_r_data[120]} {m_r_data[121]}}
-  1054 {{rdata_read_index[4]}}
-  1075 {{rdata_read_index[2]}}
-  1112 {{rdata_read_index[3]}}
+  738 {rdata_read_valid}
+  1010 {{m_r_data[95]} {m_r_data[96]} {m_r_data[97]} {m_r_data[98]} {m_r_data[99]} {m_r_data[100]} {m_r_data[101]} {m_r_data[102]} {m_r_data[103]} {m_r_data[104]}}
+  1012 {{m_r_data[91]} {m_r_data[92]} {m_r_data[93]} {m_r_data[94]} {m_r_data[105]} {m_r_data[106]} {m_r_data[107]} {m_r_data[108]} {m_r_data[109]} {m_r_data[110]}}
+  1014 {{m_r_data[35]} {m_r_data[36]} {m_r_data[37]} {m_r_data[38]} {m_r_data[39]} {m_r_data[40]} {m_r_data[41]} {m_r_data[42]} {m_r_data[43]} {m_r_data[44]} {m_r_data[45]} {m_r_data[46]} {m_r_data[47]} {m_r_data[48]} {m_r_data[49]} {m_r_data[50]} {m_r_data[51]} {m_r_data[52]} {m_r_data[53]} {m_r_data[54]} {m_r_data[55]} {m_r_data[56]} {m_r_data[57]} {m_r_data[58]} {m_r_data[59]} {m_r_data[60]} {m_r_data[61]} {m_r_data[62]} {m_r_data[63]} {m_r_data[64]} {m_r_data[65]} {m_r_data[66]} {m_r_data[67]} {m_r_data[68]} {m_r_data[69]} {m_r_data[70]} {m_r_data[71]} {m_r_data[72]} {m_r_data[73]} {m_r_data[74]} {m_r_data[75]} {m_r_data[76]} {m_r_data[77]} {m_r_data[78]} {m_r_data[79]} {m_r_data[80]} {m_r_data[81]} {m_r_data[82]} {m_r_data[83]} {m_r_data[84]} {m_r_data[85]} {m_r_data[86]} {m_r_data[87]} {m_r_data[88]} {m_r_data[89]} {m_r_data[90]} {m_r_data[111]} {m_r_data[112]} {m_r_data[113]} {m_r_data[114]}}
+  1016 {{m_r_data[34]}}
+  1017 {{m_r_data[0]} {m_r_data[1]} {m_r_data[2]} {m_r_data[3]} {m_r_data[4]} {m_r_data[5]} {m_r_data[6]} {m_r_data[7]} {m_r_data[8]} {m_r_data[9]} {m_r_data[10]} {m_r_data[11]} {m_r_data[12]} {m_r_data[13]} {m_r_data[14]} {m_r_data[15]} {m_r_data[16]} {m_r_data[17]} {m_r_data[18]} {m_r_data[19]} {m_r_data[20]} {m_r_data[21]} {m_r_data[22]} {m_r_data[23]} {m_r_data[24]} {m_r_data[25]} {m_r_data[26]} {m_r_data[27]} {m_r_data[28]} {m_r_data[29]} {m_r_data[30]} {m_r_data[31]} {m_r_data[32]} {m_r_data[33]} {m_r_data[123]} {m_r_data[124]} {m_r_data[125]} {m_r_data[127]} {m_r_id[3]} {m_r_id[5]}}
+  1019 {{m_r_data[115]} {m_r_data[116]} {m_r_data[117]} {m_r_data[118]} {m_r_data[120]} {m_r_data[126]} m_r_first {m_r_id[0]} {m_r_id[1]} {m_r_id[2]} m_r_poison {m_r_resp[0]} {m_r_resp[1]}}
+  1022 {{m_r_id[4]}}
+  1027 {m_r_last}
+  1029 {{m_r_data[119]} {m_r_data[121]} {m_r_data[122]}}
+  1059 {{rdata_read_index[4]}}
+  1076 {{rdata_read_index[2]}}
+  1116 {{rdata_read_index[3]}}
   1138 {{rdata_read_beat[1]}}
-  1139 {{rdata_read_beat[0]}}
   1140 {m_b_local}
+  1144 {{rdata_read_beat[0]}}
   1150 {{m_b_id[4]}}
   1151 {m_b_atomic {m_b_id[0]} {m_b_id[1]} {m_b_id[2]} {m_b_id[3]} {m_b_id[5]} {m_b_resp[0]} {m_b_resp[1]} {m_b_rt[0]} {m_b_rt[1]} {m_b_rt[2]} {m_b_rt[3]} {m_b_rt[4]}}
-  1158 {{rdata_read_index[1]}}
-  1159 {{rdata_read_index[0]}}
-  1180 {m_b_valid}
-  1189 {m_r_valid}
-  1278 {{rt_release_index[3]}}
-  1279 {{rt_release_index[2]}}
-  1280 {{rt_release_index[4]}}
-  1286 {rt_release_valid}
-  1292 {{rt_release_index[1]}}
-  1294 {{rt_release_index[0]}}
+  1160 {{rdata_read_index[1]}}
+  1162 {{rdata_read_index[0]}}
+  1181 {m_b_valid}
+  1190 {m_r_valid}
+  1327 {{rt_release_index[3]}}
+  1328 {{rt_release_index[2]}}
+  1329 {{rt_release_index[4]}}
+  1336 {rt_release_valid}
+  1342 {{rt_release_index[1]}}
+  1343 {{rt_release_index[0]}}
   1519 {{s_rburst_index[3]}}
   1521 {{s_rburst_index[2]} {s_rburst_index[4]}}
   1523 {{s_rburst_index[0]} {s_rburst_index[1]}}
-  1724 {s_rburst_ready}
-  1729 {{s_bburst_index[2]}}
-  1730 {{s_bburst_index[1]}}
+  1728 {s_rburst_ready}
+  1731 {{s_bburst_index[0]}}
+  1732 {{s_bburst_index[2]}}
   1733 {{s_bburst_index[3]}}
-  1734 {{s_bburst_index[0]}}
-  1818 {s_bburst_ready}
+  1734 {{s_bburst_index[1]}}
+  1811 {s_bburst_ready}
 }

@@ -5,68 +5,68 @@ set input_budgets {
   421 {{wt_may_commit[2]} {wt_may_commit[3]}}
   423 {{wt_may_commit[1]} {wt_may_commit[8]} {wt_may_commit[9]}}
   424 {{wt_may_commit[0]}}
-  439 {{wt_may_request[2]}}
-  440 {{wt_may_request[14]}}
-  441 {{wt_may_request[3]} {wt_may_request[11]}}
-  443 {{wt_may_request[6]} {wt_may_request[7]}}
-  444 {{wt_may_request[0]} {wt_may_request[4]} {wt_may_request[5]} {wt_may_request[10]} {wt_may_request[15]}}
-  445 {{wt_may_request[12]} {wt_may_request[13]}}
-  446 {{wt_may_request[1]}}
+  440 {{wt_may_request[2]} {wt_may_request[14]}}
+  441 {{wt_may_request[3]}}
+  442 {{wt_may_request[11]}}
+  443 {{wt_may_request[7]}}
+  444 {{wt_may_request[4]} {wt_may_request[6]} {wt_may_request[10]} {wt_may_request[15]}}
+  445 {{wt_may_request[0]} {wt_may_request[5]}}
+  446 {{wt_may_request[1]} {wt_may_request[12]} {wt_may_request[13]}}
   447 {{wt_may_request[8]} {wt_may_request[9]}}
-  589 {{m_wb_credits[3]}}
-  610 {{m_wb_credits[7]}}
-  625 {{m_wb_credits[4]}}
-  630 {{m_wb_credits[1]}}
-  632 {{m_wb_credits[0]}}
-  661 {{m_wb_credits[6]}}
-  669 {{m_wb_credits[2]}}
-  671 {{m_wb_credits[5]}}
-  1003 {{wt_chain_index_flat[33]}}
-  1004 {{wt_chain_index_flat[1]}}
-  1005 {{wt_chain_index_flat[9]} {wt_chain_index_flat[29]} {wt_chain_index_flat[41]} {wt_chain_index_flat[51]}}
-  1006 {{wt_chain_index_flat[2]} {wt_chain_index_flat[3]} {wt_chain_index_flat[34]}}
-  1007 {{wt_chain_index_flat[10]} {wt_chain_index_flat[30]} {wt_chain_index_flat[42]}}
-  1008 {{wt_chain_index_flat[59]}}
-  1009 {{wt_chain_index_flat[17]} {wt_chain_index_flat[49]} {wt_chain_index_flat[53]} {wt_chain_index_flat[57]}}
-  1010 {{wt_chain_index_flat[21]} {wt_chain_index_flat[37]}}
-  1011 {{wt_chain_index_flat[5]} {wt_chain_index_flat[11]} {wt_chain_index_flat[13]} {wt_chain_index_flat[18]} {wt_chain_index_flat[25]} {wt_chain_index_flat[45]} {wt_chain_index_flat[50]} {wt_chain_index_flat[54]} {wt_chain_index_flat[55]} {wt_chain_index_flat[61]} {wt_chain_index_flat[63]}}
-  1012 {{wt_chain_index_flat[15]} {wt_chain_index_flat[19]} {wt_chain_index_flat[22]} {wt_chain_index_flat[58]}}
-  1013 {{wt_chain_index_flat[6]} {wt_chain_index_flat[7]} {wt_chain_index_flat[14]} {wt_chain_index_flat[38]} {wt_chain_index_flat[62]}}
-  1014 {{wt_chain_index_flat[26]} {wt_chain_index_flat[46]}}
+  596 {{m_wb_credits[1]}}
+  598 {{m_wb_credits[0]}}
+  603 {{m_wb_credits[7]}}
+  636 {{m_wb_credits[2]}}
+  649 {{m_wb_credits[6]}}
+  659 {{m_wb_credits[4]}}
+  661 {{m_wb_credits[5]}}
+  665 {{m_wb_credits[3]}}
+  1003 {{wt_chain_index_flat[1]} {wt_chain_index_flat[33]}}
+  1004 {{wt_chain_index_flat[9]} {wt_chain_index_flat[29]} {wt_chain_index_flat[41]}}
+  1005 {{wt_chain_index_flat[2]} {wt_chain_index_flat[34]} {wt_chain_index_flat[51]}}
+  1006 {{wt_chain_index_flat[3]} {wt_chain_index_flat[30]} {wt_chain_index_flat[42]}}
+  1007 {{wt_chain_index_flat[10]}}
+  1008 {{wt_chain_index_flat[17]} {wt_chain_index_flat[49]} {wt_chain_index_flat[53]} {wt_chain_index_flat[59]}}
+  1009 {{wt_chain_index_flat[21]} {wt_chain_index_flat[57]}}
+  1010 {{wt_chain_index_flat[5]} {wt_chain_index_flat[13]} {wt_chain_index_flat[37]} {wt_chain_index_flat[50]} {wt_chain_index_flat[61]}}
+  1011 {{wt_chain_index_flat[11]} {wt_chain_index_flat[15]} {wt_chain_index_flat[18]} {wt_chain_index_flat[22]} {wt_chain_index_flat[25]} {wt_chain_index_flat[45]} {wt_chain_index_flat[54]} {wt_chain_index_flat[55]} {wt_chain_index_flat[58]} {wt_chain_index_flat[63]}}
+  1012 {{wt_chain_index_flat[6]} {wt_chain_index_flat[19]} {wt_chain_index_flat[38]} {wt_chain_index_flat[62]}}
+  1013 {{wt_chain_index_flat[7]} {wt_chain_index_flat[14]} {wt_chain_index_flat[26]} {wt_chain_index_flat[46]}}
   1017 {{wt_chain_index_flat[0]} {wt_chain_index_flat[32]}}
   1018 {{wt_chain_index_flat[23]} {wt_chain_index_flat[28]}}
-  1019 {{wt_chain_index_flat[8]} {wt_chain_index_flat[27]} {wt_chain_index_flat[35]} {wt_chain_index_flat[40]}}
+  1019 {s_atomic_done_valid {wt_chain_index_flat[8]} {wt_chain_index_flat[27]} {wt_chain_index_flat[35]} {wt_chain_index_flat[40]}}
   1022 {{wt_chain_index_flat[31]}}
   1023 {{wt_chain_index_flat[16]} {wt_chain_index_flat[20]} {wt_chain_index_flat[43]} {wt_chain_index_flat[48]} {wt_chain_index_flat[52]} {wt_chain_index_flat[56]}}
   1024 {{wt_chain_index_flat[4]} {wt_chain_index_flat[36]}}
-  1025 {{wt_chain_index_flat[12]} {wt_chain_index_flat[24]} {wt_chain_index_flat[44]} {wt_chain_index_flat[47]} {wt_chain_index_flat[60]}}
-  1026 {{wt_chain_index_flat[39]}}
-  1038 {{cfg_home_table[8]} {cfg_home_table[9]} {cfg_home_table[11]} {cfg_home_table[12]} {cfg_home_table[13]} {cfg_home_table[15]} {line_done_mask[15]} {line_done_mask[45]} {line_done_mask[46]} {line_done_mask[52]} {line_done_mask[53]}}
-  1039 {{line_done_mask[12]} {line_done_mask[13]} {line_done_mask[44]} {line_done_mask[47]} {line_done_mask[50]} {line_done_mask[62]}}
-  1040 {{cfg_home_table[40]} {cfg_home_table[41]} {cfg_home_table[43]} {cfg_home_table[44]} {cfg_home_table[45]} {cfg_home_table[47]} {line_done_mask[2]} {line_done_mask[24]} {line_done_mask[42]} {line_done_mask[63]}}
-  1041 {{line_done_mask[3]} {line_done_mask[4]} {line_done_mask[17]}}
+  1025 {{wt_chain_index_flat[12]} {wt_chain_index_flat[24]} {wt_chain_index_flat[39]} {wt_chain_index_flat[44]} {wt_chain_index_flat[47]} {wt_chain_index_flat[60]}}
+  1030 {{s_atomic_done_index[1]}}
+  1035 {{s_atomic_done_index[0]}}
+  1037 {{line_done_mask[15]}}
+  1038 {{line_done_mask[45]} {line_done_mask[46]} {line_done_mask[47]} {line_done_mask[52]} {line_done_mask[53]}}
+  1039 {{cfg_home_table[8]} {cfg_home_table[9]} {cfg_home_table[11]} {cfg_home_table[12]} {cfg_home_table[13]} {cfg_home_table[15]} {line_done_mask[12]} {line_done_mask[13]} {line_done_mask[44]} {line_done_mask[50]} {line_done_mask[62]} {line_done_mask[63]}}
+  1040 {{cfg_home_table[41]} {cfg_home_table[45]} {line_done_mask[2]} {line_done_mask[24]} {line_done_mask[42]}}
+  1041 {{cfg_home_table[40]} {cfg_home_table[43]} {cfg_home_table[44]} {cfg_home_table[47]} {line_done_mask[3]} {line_done_mask[4]} {line_done_mask[17]}}
   1042 {{line_done_mask[29]} {line_done_mask[34]} s_wdat_valid}
-  1044 {s_atomic_done_valid}
-  1046 {{s_atomic_done_index[1]}}
+  1045 {{s_atomic_done_index[2]} {s_atomic_done_index[3]}}
   1050 {{wt_chain_valid[3]}}
   1051 {{wt_chain_valid[2]} {wt_chain_valid[11]}}
   1053 {{wt_chain_valid[9]}}
-  1056 {{cfg_home_table[4]} {cfg_home_table[5]} {cfg_home_table[7]} {cfg_home_table[36]} {cfg_home_table[37]} {cfg_home_table[39]}}
-  1057 {{cfg_home_table[0]} {cfg_home_table[1]} {cfg_home_table[3]} {cfg_home_table[32]} {cfg_home_table[33]} {cfg_home_table[35]}}
-  1058 {{s_atomic_done_index[0]}}
-  1059 {{line_done_mask[22]} {line_done_mask[32]} {line_done_mask[39]} {line_done_mask[40]} {line_done_mask[41]} {wt_chain_valid[10]}}
+  1056 {{cfg_home_table[4]} {cfg_home_table[5]} {cfg_home_table[7]}}
+  1057 {{cfg_home_table[0]} {cfg_home_table[1]} {cfg_home_table[3]} {cfg_home_table[36]} {cfg_home_table[37]} {cfg_home_table[39]}}
+  1058 {{cfg_home_table[32]} {cfg_home_table[33]} {cfg_home_table[35]} {line_done_mask[40]}}
+  1059 {{line_done_mask[22]} {line_done_mask[32]} {line_done_mask[39]} {line_done_mask[41]} {wt_chain_valid[10]}}
   1060 {{cfg_home_table[10]} {cfg_home_table[14]} {cfg_home_table[26]} {cfg_home_table[30]} {line_done_mask[19]} {line_done_mask[23]}}
-  1061 {{line_done_mask[9]} {line_done_mask[14]} {line_done_mask[25]} {line_done_mask[36]} {line_done_mask[48]} {line_done_mask[49]} {line_done_mask[51]}}
-  1062 {{line_done_mask[1]} {line_done_mask[8]} {line_done_mask[10]} {line_done_mask[43]} {line_done_mask[55]} {line_done_mask[60]}}
-  1063 {{line_done_mask[54]} {line_done_mask[58]} {line_done_mask[59]} {line_done_mask[61]} {wt_chain_valid[5]}}
+  1061 {{line_done_mask[8]} {line_done_mask[9]} {line_done_mask[14]} {line_done_mask[25]} {line_done_mask[36]} {line_done_mask[48]} {line_done_mask[49]} {line_done_mask[51]}}
+  1062 {{line_done_mask[1]} {line_done_mask[10]} {line_done_mask[43]} {line_done_mask[55]} {line_done_mask[59]} {line_done_mask[60]}}
+  1063 {{line_done_mask[54]} {line_done_mask[58]} {line_done_mask[61]} {wt_chain_valid[5]}}
   1064 {{line_done_mask[26]} {line_done_mask[27]} {line_done_mask[35]}}
   1065 {{cfg_home_table[23]} {cfg_home_table[28]} {cfg_home_table[29]} {line_done_mask[11]} {wt_chain_valid[13]}}
-  1066 {{cfg_home_table[19]} {cfg_home_table[24]} {cfg_home_table[25]} {cfg_home_table[52]} {cfg_home_table[53]} {cfg_home_table[63]}}
-  1067 {{cfg_home_table[48]} {cfg_home_table[49]} {cfg_home_table[59]}}
-  1070 {{s_atomic_done_index[2]} {s_atomic_done_index[3]}}
+  1066 {{cfg_home_table[19]} {cfg_home_table[24]} {cfg_home_table[25]} {cfg_home_table[52]}}
+  1067 {{cfg_home_table[48]} {cfg_home_table[53]} {cfg_home_table[63]}}
+  1068 {{cfg_home_table[49]} {cfg_home_table[59]} {line_done_index[1]} {line_done_index[2]}}
   1071 {{line_done_mask[0]} {line_done_mask[5]} {line_done_mask[6]} {line_done_mask[56]} {wt_chain_valid[8]}}
-  1072 {{line_done_index[2]} {line_done_mask[7]} {line_done_mask[57]}}
-  1073 {{line_done_index[1]} {line_done_mask[16]} {line_done_mask[28]}}
+  1072 {{line_done_mask[7]} {line_done_mask[57]}}
+  1073 {{line_done_mask[16]} {line_done_mask[28]}}
   1075 {{wt_chain_valid[14]} {wt_chain_valid[15]}}
   1076 {{wt_chain_valid[1]}}
   1077 {{cfg_home_table[6]} {cfg_home_table[18]} {cfg_home_table[22]} {cfg_home_table[58]} {cfg_home_table[62]}}
@@ -74,84 +74,89 @@ set input_budgets {
   1079 {{wt_chain_valid[6]} {wt_chain_valid[7]}}
   1080 {{wt_chain_valid[0]}}
   1081 {{wt_chain_valid[4]}}
-  1082 {{line_done_mask[18]} {line_done_mask[33]} {line_done_mask[37]} {line_done_mask[38]}}
-  1083 {{line_done_mask[20]} {line_done_mask[21]} {line_done_mask[30]} {line_done_mask[31]}}
-  1084 {{cfg_home_table[38]} {s_wdat_index[1]}}
+  1082 {{line_done_index[0]} {line_done_mask[18]} {line_done_mask[20]} {line_done_mask[21]} {line_done_mask[31]} {line_done_mask[33]} {line_done_mask[37]} {line_done_mask[38]}}
+  1083 {{line_done_index[3]} {line_done_mask[30]} m_wb_ready}
+  1084 {{cfg_home_table[38]} line_done_valid {s_wdat_index[1]}}
   1085 {{cfg_home_table[34]}}
-  1087 {{line_done_index[0]}}
-  1088 {{cfg_home_table[16]} {cfg_home_table[17]} {cfg_home_table[20]} {cfg_home_table[21]} {cfg_home_table[27]} {cfg_home_table[31]} {line_done_index[3]}}
-  1089 {{cfg_home_table[54]} line_done_valid {wt_chain_valid[12]}}
-  1090 {{cfg_home_table[50]} {cfg_home_table[51]} {cfg_home_table[55]} {cfg_home_table[56]} {cfg_home_table[57]} {cfg_home_table[60]} {cfg_home_table[61]}}
-  1103 {{cfg_home_table[42]} {cfg_home_table[46]}}
-  1137 {{s_atomic_done_resp[1]}}
+  1088 {{cfg_home_table[16]} {cfg_home_table[17]} {cfg_home_table[20]} {cfg_home_table[21]} {cfg_home_table[27]} {cfg_home_table[31]}}
+  1089 {{wt_chain_valid[12]}}
+  1090 {{cfg_home_table[50]} {cfg_home_table[51]} {cfg_home_table[54]} {cfg_home_table[55]} {cfg_home_table[56]} {cfg_home_table[57]} {cfg_home_table[60]} {cfg_home_table[61]}}
+  1104 {{cfg_home_table[42]} {cfg_home_table[46]}}
+  1130 {{s_atomic_done_resp[0]}}
+  1135 {{s_atomic_done_resp[1]}}
   1139 {{s_wdat_index[0]}}
-  1143 {{s_atomic_done_resp[0]}}
-  1152 {{s_wdat_index[2]}}
-  1157 {s_wrsp_valid}
-  1158 {s_wregrant_valid}
-  1172 {timeout_tick}
+  1149 {{wt_reads_in[1]} {wt_reads_in[15]}}
+  1150 {{wt_reads_in[2]} {wt_reads_in[5]} {wt_reads_in[9]} {wt_reads_in[13]}}
+  1151 {{wt_reads_in[0]} {wt_reads_in[10]} {wt_reads_in[11]}}
+  1152 {{s_wdat_index[2]} {wt_reads_in[6]} {wt_reads_in[7]} {wt_reads_in[12]} {wt_reads_in[14]}}
+  1153 {{wt_reads_in[3]} {wt_reads_in[4]} {wt_reads_in[8]}}
+  1156 {s_wrsp_valid}
+  1157 {s_wregrant_valid}
+  1159 {rt_probe_valid}
+  1163 {timeout_tick}
   1173 {{s_wdat_index[3]}}
-  1174 {{s_wregrant_index[0]} {s_wregrant_index[1]} {s_wregrant_index[3]}}
-  1176 {{s_wregrant_index[2]}}
+  1174 {rt_probe_blocked {rt_probe_index[0]} {rt_probe_index[1]} {rt_probe_index[3]} {s_wregrant_index[0]} {s_wregrant_index[1]} {s_wregrant_index[3]}}
+  1176 {{rt_probe_index[2]} {s_wregrant_index[2]}}
   1179 {dev_go_valid}
   1182 {dev_go_write}
   1183 {{dev_go_index[4]}}
   1185 {{dev_go_index[0]} {dev_go_index[1]} {dev_go_index[2]} {dev_go_index[3]}}
-  1190 {m_wb_ready}
   1196 {{obuf_write_data[0]} {obuf_write_data[1]} {obuf_write_data[2]} {obuf_write_data[3]} {obuf_write_data[4]} {obuf_write_data[5]} {obuf_write_data[6]} {obuf_write_data[7]} {obuf_write_data[8]} {obuf_write_data[9]} {obuf_write_data[10]} {obuf_write_data[11]} {obuf_write_data[12]} {obuf_write_data[13]} {obuf_write_data[14]} {obuf_write_data[15]} {obuf_write_data[16]} {obuf_write_data[17]} {obuf_write_data[18]} {obuf_write_data[19]} {obuf_write_data[20]} {obuf_write_data[21]} {obuf_write_data[22]} {obuf_write_data[23]} {obuf_write_data[24]} {obuf_write_data[25]} {obuf_write_data[26]} {obuf_write_data[27]} {obuf_write_data[28]} {obuf_write_data[29]} {obuf_write_data[30]} {obuf_write_data[31]} {obuf_write_data[32]} {obuf_write_data[33]} {obuf_write_data[34]} {obuf_write_data[35]} {obuf_write_data[36]} {obuf_write_data[37]} {obuf_write_data[38]} {obuf_write_data[39]} {obuf_write_data[40]} {obuf_write_data[41]} {obuf_write_data[42]} {obuf_write_data[43]} {obuf_write_data[44]} {obuf_write_data[45]} {obuf_write_data[46]} {obuf_write_data[47]} {obuf_write_data[48]} {obuf_write_data[49]} {obuf_write_data[50]} {obuf_write_data[51]} {obuf_write_data[52]} {obuf_write_data[53]} {obuf_write_data[54]} {obuf_write_data[55]} {obuf_write_data[56]} {obuf_write_data[57]} {obuf_write_data[58]} {obuf_write_data[59]} {obuf_write_data[60]} {obuf_write_data[61]} {obuf_write_data[62]} {obuf_write_data[63]} {obuf_write_data[64]} {obuf_write_data[65]} {obuf_write_data[66]} {obuf_write_data[67]} {obuf_write_data[68]} {obuf_write_data[69]} {obuf_write_data[70]} {obuf_write_data[71]} {obuf_write_data[72]} {obuf_write_data[73]} {obuf_write_data[74]} {obuf_write_data[75]} {obuf_write_data[76]} {obuf_write_data[77]} {obuf_write_data[78]} {obuf_write_data[79]} {obuf_write_data[80]} {obuf_write_data[81]} {obuf_write_data[82]} {obuf_write_data[83]} {obuf_write_data[84]} {obuf_write_data[85]} {obuf_write_data[86]} {obuf_write_data[87]} {obuf_write_data[88]} {obuf_write_data[89]} {obuf_write_data[90]} {obuf_write_data[91]} {obuf_write_data[92]} {obuf_write_data[93]} {obuf_write_data[94]} {obuf_write_data[95]} {obuf_write_data[96]} {obuf_write_data[97]} {obuf_write_data[98]} {obuf_write_data[99]} {obuf_write_data[100]} {obuf_write_data[101]} {obuf_write_data[102]} {obuf_write_data[103]} {obuf_write_data[104]} {obuf_write_data[105]} {obuf_write_data[106]} {obuf_write_data[107]} {obuf_write_data[108]} {obuf_write_data[109]} {obuf_write_data[110]} {obuf_write_data[111]} {obuf_write_data[112]} {obuf_write_data[113]} {obuf_write_data[114]} {obuf_write_data[115]} {obuf_write_data[116]} {obuf_write_data[117]} {obuf_write_data[118]} {obuf_write_data[119]} {obuf_write_data[120]} {obuf_write_data[121]} {obuf_write_data[122]} {obuf_write_data[123]} {obuf_write_data[124]} {obuf_write_data[125]} {obuf_write_data[126]} {obuf_write_data[127]}}
   1220 {{s_wrsp_index[0]} {s_wrsp_index[1]}}
   1222 {{s_wrsp_index[3]}}
   1223 {obuf_write_valid}
   1224 {{s_wrsp_index[2]}}
   1235 {s_wdat_poison}
-  1251 {{s_wrsp_error[0]}}
-  1252 {{s_wrsp_error[1]}}
-  1254 {{s_wdat_data[0]} {s_wdat_data[1]} {s_wdat_data[2]} {s_wdat_data[3]} {s_wdat_data[4]} {s_wdat_data[5]} {s_wdat_data[6]} {s_wdat_data[7]} {s_wdat_data[8]} {s_wdat_data[9]} {s_wdat_data[10]} {s_wdat_data[11]} {s_wdat_data[12]} {s_wdat_data[13]} {s_wdat_data[14]} {s_wdat_data[15]} {s_wdat_data[16]} {s_wdat_data[17]} {s_wdat_data[18]} {s_wdat_data[19]} {s_wdat_data[20]} {s_wdat_data[21]} {s_wdat_data[22]} {s_wdat_data[23]} {s_wdat_data[24]} {s_wdat_data[25]} {s_wdat_data[26]} {s_wdat_data[27]} {s_wdat_data[28]} {s_wdat_data[29]} {s_wdat_data[30]} {s_wdat_data[31]} {s_wdat_data[32]} {s_wdat_data[33]} {s_wdat_data[34]} {s_wdat_data[35]} {s_wdat_data[36]} {s_wdat_data[37]} {s_wdat_data[38]} {s_wdat_data[39]} {s_wdat_data[40]} {s_wdat_data[41]} {s_wdat_data[42]} {s_wdat_data[43]} {s_wdat_data[44]} {s_wdat_data[45]} {s_wdat_data[46]} {s_wdat_data[47]} {s_wdat_data[48]} {s_wdat_data[49]} {s_wdat_data[50]} {s_wdat_data[51]} {s_wdat_data[52]} {s_wdat_data[53]} {s_wdat_data[54]} {s_wdat_data[55]} {s_wdat_data[56]} {s_wdat_data[57]} {s_wdat_data[58]} {s_wdat_data[59]} {s_wdat_data[60]} {s_wdat_data[61]} {s_wdat_data[62]} {s_wdat_data[63]} {s_wdat_data[64]} {s_wdat_data[65]} {s_wdat_data[66]} {s_wdat_data[67]} {s_wdat_data[68]} {s_wdat_data[69]} {s_wdat_data[70]} {s_wdat_data[71]} {s_wdat_data[72]} {s_wdat_data[73]} {s_wdat_data[74]} {s_wdat_data[75]} {s_wdat_data[76]} {s_wdat_data[77]} {s_wdat_data[78]} {s_wdat_data[79]} {s_wdat_data[80]} {s_wdat_data[81]} {s_wdat_data[82]} {s_wdat_data[83]} {s_wdat_data[84]} {s_wdat_data[85]} {s_wdat_data[86]} {s_wdat_data[87]} {s_wdat_data[88]} {s_wdat_data[89]} {s_wdat_data[90]} {s_wdat_data[91]} {s_wdat_data[92]} {s_wdat_data[93]} {s_wdat_data[94]} {s_wdat_data[95]} {s_wdat_data[96]} {s_wdat_data[97]} {s_wdat_data[98]} {s_wdat_data[99]} {s_wdat_data[100]} {s_wdat_data[101]} {s_wdat_data[102]} {s_wdat_data[103]} {s_wdat_data[104]} {s_wdat_data[105]} {s_wdat_data[106]} {s_wdat_data[107]} {s_wdat_data[108]} {s_wdat_data[109]} {s_wdat_data[110]} {s_wdat_data[111]} {s_wdat_data[112]} {s_wdat_data[113]} {s_wdat_data[114]} {s_wdat_data[115]} {s_wdat_data[116]} {s_wdat_data[117]} {s_wdat_data[118]} {s_wdat_data[119]} {s_wdat_data[120]} {s_wdat_data[121]} {s_wdat_data[122]} {s_wdat_data[123]} {s_wdat_data[124]} {s_wdat_data[125]} {s_wdat_data[126]} {s_wdat_data[127]} {s_wdat_data[128]} {s_wdat_data[129]} {s_wdat_data[130]} {s_wdat_data[131]} {s_wdat_data[132]} {s_wdat_data[133]} {s_wdat_data[134]} {s_wdat_data[135]} {s_wdat_data[136]} {s_wdat_data[137]} {s_wdat_data[138]} {s_wdat_data[139]} {s_wdat_data[140]} {s_wdat_data[141]} {s_wdat_data[142]} {s_wdat_data[143]} {s_wdat_data[144]} {s_wdat_data[145]} {s_wdat_data[146]} {s_wdat_data[147]} {s_wdat_data[148]} {s_wdat_data[149]} {s_wdat_data[150]} {s_wdat_data[151]} {s_wdat_data[152]} {s_wdat_data[153]} {s_wdat_data[154]} {s_wdat_data[155]} {s_wdat_data[156]} {s_wdat_data[157]} {s_wdat_data[158]} {s_wdat_data[159]} {s_wdat_data[160]} {s_wdat_data[161]} {s_wdat_data[162]} {s_wdat_data[163]} {s_wdat_data[164]} {s_wdat_data[165]} {s_wdat_data[166]} {s_wdat_data[167]} {s_wdat_data[168]} {s_wdat_data[169]} {s_wdat_data[170]} {s_wdat_data[171]} {s_wdat_data[172]} {s_wdat_data[173]} {s_wdat_data[174]} {s_wdat_data[175]} {s_wdat_data[176]} {s_wdat_data[177]} {s_wdat_data[178]} {s_wdat_data[179]} {s_wdat_data[180]} {s_wdat_data[181]} {s_wdat_data[182]} {s_wdat_data[183]} {s_wdat_data[184]} {s_wdat_data[185]} {s_wdat_data[186]} {s_wdat_data[187]} {s_wdat_data[188]} {s_wdat_data[189]} {s_wdat_data[190]} {s_wdat_data[191]} {s_wdat_data[192]} {s_wdat_data[193]} {s_wdat_data[194]} {s_wdat_data[195]} {s_wdat_data[196]} {s_wdat_data[197]} {s_wdat_data[198]} {s_wdat_data[199]} {s_wdat_data[200]} {s_wdat_data[201]} {s_wdat_data[202]} {s_wdat_data[203]} {s_wdat_data[204]} {s_wdat_data[205]} {s_wdat_data[206]} {s_wdat_data[207]} {s_wdat_data[208]} {s_wdat_data[209]} {s_wdat_data[210]} {s_wdat_data[211]} {s_wdat_data[212]} {s_wdat_data[213]} {s_wdat_data[214]} {s_wdat_data[215]} {s_wdat_data[216]} {s_wdat_data[217]} {s_wdat_data[218]} {s_wdat_data[219]} {s_wdat_data[220]} {s_wdat_data[221]} {s_wdat_data[222]} {s_wdat_data[223]} {s_wdat_data[224]} {s_wdat_data[225]} {s_wdat_data[226]} {s_wdat_data[227]} {s_wdat_data[228]} {s_wdat_data[229]} {s_wdat_data[230]} {s_wdat_data[231]} {s_wdat_data[232]} {s_wdat_data[233]} {s_wdat_data[234]} {s_wdat_data[235]} {s_wdat_data[236]} {s_wdat_data[237]} {s_wdat_data[238]} {s_wdat_data[239]} {s_wdat_data[240]} {s_wdat_data[241]} {s_wdat_data[242]} {s_wdat_data[243]} {s_wdat_data[244]} {s_wdat_data[245]} {s_wdat_data[246]} {s_wdat_data[247]} {s_wdat_data[248]} {s_wdat_data[249]} {s_wdat_data[250]} {s_wdat_data[251]} {s_wdat_data[252]} {s_wdat_data[253]} {s_wdat_data[254]} {s_wdat_data[255]} {s_wdat_data[256]} {s_wdat_data[257]} {s_wdat_data[258]} {s_wdat_data[259]} {s_wdat_data[260]} {s_wdat_data[261]} {s_wdat_data[262]} {s_wdat_data[263]} {s_wdat_data[264]} {s_wdat_data[265]} {s_wdat_data[266]} {s_wdat_data[267]} {s_wdat_data[268]} {s_wdat_data[269]} {s_wdat_data[270]} {s_wdat_data[271]} {s_wdat_data[272]} {s_wdat_data[273]} {s_wdat_data[274]} {s_wdat_data[275]} {s_wdat_data[276]} {s_wdat_data[277]} {s_wdat_data[278]} {s_wdat_data[279]} {s_wdat_data[280]} {s_wdat_data[281]} {s_wdat_data[282]} {s_wdat_data[283]} {s_wdat_data[284]} {s_wdat_data[285]} {s_wdat_data[286]} {s_wdat_data[287]} {s_wdat_data[288]} {s_wdat_data[289]} {s_wdat_data[290]} {s_wdat_data[291]} {s_wdat_data[292]} {s_wdat_data[293]} {s_wdat_data[294]} {s_wdat_data[295]} {s_wdat_data[296]} {s_wdat_data[297]} {s_wdat_data[298]} {s_wdat_data[299]} {s_wdat_data[300]} {s_wdat_data[301]} {s_wdat_data[302]} {s_wdat_data[303]} {s_wdat_data[304]} {s_wdat_data[305]} {s_wdat_data[306]} {s_wdat_data[307]} {s_wdat_data[308]} {s_wdat_data[309]} {s_wdat_data[310]} {s_wdat_data[311]} {s_wdat_data[312]} {s_wdat_data[313]} {s_wdat_data[314]} {s_wdat_data[315]} {s_wdat_data[316]} {s_wdat_data[317]} {s_wdat_data[318]} {s_wdat_data[319]} {s_wdat_data[320]} {s_wdat_data[321]} {s_wdat_data[322]} {s_wdat_data[323]} {s_wdat_data[324]} {s_wdat_data[325]} {s_wdat_data[326]} {s_wdat_data[327]} {s_wdat_data[328]} {s_wdat_data[329]} {s_wdat_data[330]} {s_wdat_data[331]} {s_wdat_data[332]} {s_wdat_data[333]} {s_wdat_data[334]} {s_wdat_data[335]} {s_wdat_data[336]} {s_wdat_data[337]} {s_wdat_data[338]} {s_wdat_data[339]} {s_wdat_data[340]} {s_wdat_data[341]} {s_wdat_data[342]} {s_wdat_data[343]} {s_wdat_data[344]} {s_wdat_data[345]} {s_wdat_data[346]} {s_wdat_data[347]} {s_wdat_data[348]} {s_wdat_data[349]} {s_wdat_data[350]} {s_wdat_data[351]} {s_wdat_data[352]} {s_wdat_data[353]} {s_wdat_data[354]} {s_wdat_data[355]} {s_wdat_data[356]} {s_wdat_data[357]} {s_wdat_data[358]} {s_wdat_data[359]} {s_wdat_data[360]} {s_wdat_data[361]} {s_wdat_data[362]} {s_wdat_data[363]} {s_wdat_data[364]} {s_wdat_data[365]} {s_wdat_data[366]} {s_wdat_data[367]} {s_wdat_data[368]} {s_wdat_data[369]} {s_wdat_data[370]} {s_wdat_data[371]} {s_wdat_data[372]} {s_wdat_data[373]} {s_wdat_data[374]} {s_wdat_data[375]} {s_wdat_data[376]} {s_wdat_data[377]} {s_wdat_data[378]} {s_wdat_data[379]} {s_wdat_data[380]} {s_wdat_data[381]} {s_wdat_data[382]} {s_wdat_data[383]} {s_wdat_data[384]} {s_wdat_data[385]} {s_wdat_data[386]} {s_wdat_data[387]} {s_wdat_data[388]} {s_wdat_data[389]} {s_wdat_data[390]} {s_wdat_data[391]} {s_wdat_data[392]} {s_wdat_data[393]} {s_wdat_data[394]} {s_wdat_data[395]} {s_wdat_data[396]} {s_wdat_data[397]} {s_wdat_data[398]} {s_wdat_data[399]} {s_wdat_data[400]} {s_wdat_data[401]} {s_wdat_data[402]} {s_wdat_data[403]} {s_wdat_data[404]} {s_wdat_data[405]} {s_wdat_data[406]} {s_wdat_data[407]} {s_wdat_data[408]} {s_wdat_data[409]} {s_wdat_data[410]} {s_wdat_data[411]} {s_wdat_data[412]} {s_wdat_data[413]} {s_wdat_data[414]} {s_wdat_data[415]} {s_wdat_data[416]} {s_wdat_data[417]} {s_wdat_data[418]} {s_wdat_data[419]} {s_wdat_data[420]} {s_wdat_data[421]} {s_wdat_data[422]} {s_wdat_data[423]} {s_wdat_data[424]} {s_wdat_data[425]} {s_wdat_data[426]} {s_wdat_data[427]} {s_wdat_data[428]} {s_wdat_data[429]} {s_wdat_data[430]} {s_wdat_data[431]} {s_wdat_data[432]} {s_wdat_data[433]} {s_wdat_data[434]} {s_wdat_data[435]} {s_wdat_data[436]} {s_wdat_data[437]} {s_wdat_data[438]} {s_wdat_data[439]} {s_wdat_data[440]} {s_wdat_data[441]} {s_wdat_data[442]} {s_wdat_data[443]} {s_wdat_data[444]} {s_wdat_data[445]} {s_wdat_data[446]} {s_wdat_data[447]} {s_wdat_data[448]} {s_wdat_data[449]} {s_wdat_data[450]} {s_wdat_data[451]} {s_wdat_data[452]} {s_wdat_data[453]} {s_wdat_data[454]} {s_wdat_data[455]} {s_wdat_data[456]} {s_wdat_data[457]} {s_wdat_data[458]} {s_wdat_data[459]} {s_wdat_data[460]} {s_wdat_data[461]} {s_wdat_data[462]} {s_wdat_data[463]} {s_wdat_data[464]} {s_wdat_data[465]} {s_wdat_data[466]} {s_wdat_data[467]} {s_wdat_data[468]} {s_wdat_data[469]} {s_wdat_data[470]} {s_wdat_data[471]} {s_wdat_data[472]} {s_wdat_data[473]} {s_wdat_data[474]} {s_wdat_data[475]} {s_wdat_data[476]} {s_wdat_data[477]} {s_wdat_data[478]} {s_wdat_data[479]} {s_wdat_data[480]} {s_wdat_data[481]} {s_wdat_data[482]} {s_wdat_data[483]} {s_wdat_data[484]} {s_wdat_data[485]} {s_wdat_data[486]} {s_wdat_data[487]} {s_wdat_data[488]} {s_wdat_data[489]} {s_wdat_data[490]} {s_wdat_data[491]} {s_wdat_data[492]} {s_wdat_data[493]} {s_wdat_data[494]} {s_wdat_data[495]} {s_wdat_data[496]} {s_wdat_data[497]} {s_wdat_data[498]} {s_wdat_data[499]} {s_wdat_data[500]} {s_wdat_data[501]} {s_wdat_data[502]} {s_wdat_data[503]} {s_wdat_data[504]} {s_wdat_data[505]} {s_wdat_data[506]} {s_wdat_data[507]} {s_wdat_data[508]} {s_wdat_data[509]} {s_wdat_data[510]} {s_wdat_data[511]}}
+  1250 {{s_wrsp_error[1]}}
+  1251 {{s_wrsp_opcode[3]}}
+  1252 {{s_wdat_error[1]} {s_wrsp_opcode[0]}}
+  1254 {{s_wdat_data[0]} {s_wdat_data[1]} {s_wdat_data[2]} {s_wdat_data[3]} {s_wdat_data[4]} {s_wdat_data[5]} {s_wdat_data[6]} {s_wdat_data[7]} {s_wdat_data[8]} {s_wdat_data[9]} {s_wdat_data[10]} {s_wdat_data[11]} {s_wdat_data[12]} {s_wdat_data[13]} {s_wdat_data[14]} {s_wdat_data[15]} {s_wdat_data[16]} {s_wdat_data[17]} {s_wdat_data[18]} {s_wdat_data[19]} {s_wdat_data[20]} {s_wdat_data[21]} {s_wdat_data[22]} {s_wdat_data[23]} {s_wdat_data[24]} {s_wdat_data[25]} {s_wdat_data[26]} {s_wdat_data[27]} {s_wdat_data[28]} {s_wdat_data[29]} {s_wdat_data[30]} {s_wdat_data[31]} {s_wdat_data[32]} {s_wdat_data[33]} {s_wdat_data[34]} {s_wdat_data[35]} {s_wdat_data[36]} {s_wdat_data[37]} {s_wdat_data[38]} {s_wdat_data[39]} {s_wdat_data[40]} {s_wdat_data[41]} {s_wdat_data[42]} {s_wdat_data[43]} {s_wdat_data[44]} {s_wdat_data[45]} {s_wdat_data[46]} {s_wdat_data[47]} {s_wdat_data[48]} {s_wdat_data[49]} {s_wdat_data[50]} {s_wdat_data[51]} {s_wdat_data[52]} {s_wdat_data[53]} {s_wdat_data[54]} {s_wdat_data[55]} {s_wdat_data[56]} {s_wdat_data[57]} {s_wdat_data[58]} {s_wdat_data[59]} {s_wdat_data[60]} {s_wdat_data[61]} {s_wdat_data[62]} {s_wdat_data[63]} {s_wdat_data[64]} {s_wdat_data[65]} {s_wdat_data[66]} {s_wdat_data[67]} {s_wdat_data[68]} {s_wdat_data[69]} {s_wdat_data[70]} {s_wdat_data[71]} {s_wdat_data[72]} {s_wdat_data[73]} {s_wdat_data[74]} {s_wdat_data[75]} {s_wdat_data[76]} {s_wdat_data[77]} {s_wdat_data[78]} {s_wdat_data[79]} {s_wdat_data[80]} {s_wdat_data[81]} {s_wdat_data[82]} {s_wdat_data[83]} {s_wdat_data[84]} {s_wdat_data[85]} {s_wdat_data[86]} {s_wdat_data[87]} {s_wdat_data[88]} {s_wdat_data[89]} {s_wdat_data[90]} {s_wdat_data[91]} {s_wdat_data[92]} {s_wdat_data[93]} {s_wdat_data[94]} {s_wdat_data[95]} {s_wdat_data[96]} {s_wdat_data[97]} {s_wdat_data[98]} {s_wdat_data[99]} {s_wdat_data[100]} {s_wdat_data[101]} {s_wdat_data[102]} {s_wdat_data[103]} {s_wdat_data[104]} {s_wdat_data[105]} {s_wdat_data[106]} {s_wdat_data[107]} {s_wdat_data[108]} {s_wdat_data[109]} {s_wdat_data[110]} {s_wdat_data[111]} {s_wdat_data[112]} {s_wdat_data[113]} {s_wdat_data[114]} {s_wdat_data[115]} {s_wdat_data[116]} {s_wdat_data[117]} {s_wdat_data[118]} {s_wdat_data[119]} {s_wdat_data[120]} {s_wdat_data[121]} {s_wdat_data[122]} {s_wdat_data[123]} {s_wdat_data[124]} {s_wdat_data[125]} {s_wdat_data[126]} {s_wdat_data[127]} {s_wdat_data[128]} {s_wdat_data[129]} {s_wdat_data[130]} {s_wdat_data[131]} {s_wdat_data[132]} {s_wdat_data[133]} {s_wdat_data[134]} {s_wdat_data[135]} {s_wdat_data[136]} {s_wdat_data[137]} {s_wdat_data[138]} {s_wdat_data[139]} {s_wdat_data[140]} {s_wdat_data[141]} {s_wdat_data[142]} {s_wdat_data[143]} {s_wdat_data[144]} {s_wdat_data[145]} {s_wdat_data[146]} {s_wdat_data[147]} {s_wdat_data[148]} {s_wdat_data[149]} {s_wdat_data[150]} {s_wdat_data[151]} {s_wdat_data[152]} {s_wdat_data[153]} {s_wdat_data[154]} {s_wdat_data[155]} {s_wdat_data[156]} {s_wdat_data[157]} {s_wdat_data[158]} {s_wdat_data[159]} {s_wdat_data[160]} {s_wdat_data[161]} {s_wdat_data[162]} {s_wdat_data[163]} {s_wdat_data[164]} {s_wdat_data[165]} {s_wdat_data[166]} {s_wdat_data[167]} {s_wdat_data[168]} {s_wdat_data[169]} {s_wdat_data[170]} {s_wdat_data[171]} {s_wdat_data[172]} {s_wdat_data[173]} {s_wdat_data[174]} {s_wdat_data[175]} {s_wdat_data[176]} {s_wdat_data[177]} {s_wdat_data[178]} {s_wdat_data[179]} {s_wdat_data[180]} {s_wdat_data[181]} {s_wdat_data[182]} {s_wdat_data[183]} {s_wdat_data[184]} {s_wdat_data[185]} {s_wdat_data[186]} {s_wdat_data[187]} {s_wdat_data[188]} {s_wdat_data[189]} {s_wdat_data[190]} {s_wdat_data[191]} {s_wdat_data[192]} {s_wdat_data[193]} {s_wdat_data[194]} {s_wdat_data[195]} {s_wdat_data[196]} {s_wdat_data[197]} {s_wdat_data[198]} {s_wdat_data[199]} {s_wdat_data[200]} {s_wdat_data[201]} {s_wdat_data[202]} {s_wdat_data[203]} {s_wdat_data[204]} {s_wdat_data[205]} {s_wdat_data[206]} {s_wdat_data[207]} {s_wdat_data[208]} {s_wdat_data[209]} {s_wdat_data[210]} {s_wdat_data[211]} {s_wdat_data[212]} {s_wdat_data[213]} {s_wdat_data[214]} {s_wdat_data[215]} {s_wdat_data[216]} {s_wdat_data[217]} {s_wdat_data[218]} {s_wdat_data[219]} {s_wdat_data[220]} {s_wdat_data[221]} {s_wdat_data[222]} {s_wdat_data[223]} {s_wdat_data[224]} {s_wdat_data[225]} {s_wdat_data[226]} {s_wdat_data[227]} {s_wdat_data[228]} {s_wdat_data[229]} {s_wdat_data[230]} {s_wdat_data[231]} {s_wdat_data[232]} {s_wdat_data[233]} {s_wdat_data[234]} {s_wdat_data[235]} {s_wdat_data[236]} {s_wdat_data[237]} {s_wdat_data[238]} {s_wdat_data[239]} {s_wdat_data[240]} {s_wdat_data[241]} {s_wdat_data[242]} {s_wdat_data[243]} {s_wdat_data[244]} {s_wdat_data[245]} {s_wdat_data[246]} {s_wdat_data[247]} {s_wdat_data[248]} {s_wdat_data[249]} {s_wdat_data[250]} {s_wdat_data[251]} {s_wdat_data[252]} {s_wdat_data[253]} {s_wdat_data[254]} {s_wdat_data[255]} {s_wdat_data[256]} {s_wdat_data[257]} {s_wdat_data[258]} {s_wdat_data[259]} {s_wdat_data[260]} {s_wdat_data[261]} {s_wdat_data[262]} {s_wdat_data[263]} {s_wdat_data[264]} {s_wdat_data[265]} {s_wdat_data[266]} {s_wdat_data[267]} {s_wdat_data[268]} {s_wdat_data[269]} {s_wdat_data[270]} {s_wdat_data[271]} {s_wdat_data[272]} {s_wdat_data[273]} {s_wdat_data[274]} {s_wdat_data[275]} {s_wdat_data[276]} {s_wdat_data[277]} {s_wdat_data[278]} {s_wdat_data[279]} {s_wdat_data[280]} {s_wdat_data[281]} {s_wdat_data[282]} {s_wdat_data[283]} {s_wdat_data[284]} {s_wdat_data[285]} {s_wdat_data[286]} {s_wdat_data[287]} {s_wdat_data[288]} {s_wdat_data[289]} {s_wdat_data[290]} {s_wdat_data[291]} {s_wdat_data[292]} {s_wdat_data[293]} {s_wdat_data[294]} {s_wdat_data[295]} {s_wdat_data[296]} {s_wdat_data[297]} {s_wdat_data[298]} {s_wdat_data[299]} {s_wdat_data[300]} {s_wdat_data[301]} {s_wdat_data[302]} {s_wdat_data[303]} {s_wdat_data[304]} {s_wdat_data[305]} {s_wdat_data[306]} {s_wdat_data[307]} {s_wdat_data[308]} {s_wdat_data[309]} {s_wdat_data[310]} {s_wdat_data[311]} {s_wdat_data[312]} {s_wdat_data[313]} {s_wdat_data[314]} {s_wdat_data[315]} {s_wdat_data[316]} {s_wdat_data[317]} {s_wdat_data[318]} {s_wdat_data[319]} {s_wdat_data[320]} {s_wdat_data[321]} {s_wdat_data[322]} {s_wdat_data[323]} {s_wdat_data[324]} {s_wdat_data[325]} {s_wdat_data[326]} {s_wdat_data[327]} {s_wdat_data[328]} {s_wdat_data[329]} {s_wdat_data[330]} {s_wdat_data[331]} {s_wdat_data[332]} {s_wdat_data[333]} {s_wdat_data[334]} {s_wdat_data[335]} {s_wdat_data[336]} {s_wdat_data[337]} {s_wdat_data[338]} {s_wdat_data[339]} {s_wdat_data[340]} {s_wdat_data[341]} {s_wdat_data[342]} {s_wdat_data[343]} {s_wdat_data[344]} {s_wdat_data[345]} {s_wdat_data[346]} {s_wdat_data[347]} {s_wdat_data[348]} {s_wdat_data[349]} {s_wdat_data[350]} {s_wdat_data[351]} {s_wdat_data[352]} {s_wdat_data[353]} {s_wdat_data[354]} {s_wdat_data[355]} {s_wdat_data[356]} {s_wdat_data[357]} {s_wdat_data[358]} {s_wdat_data[359]} {s_wdat_data[360]} {s_wdat_data[361]} {s_wdat_data[362]} {s_wdat_data[363]} {s_wdat_data[364]} {s_wdat_data[365]} {s_wdat_data[366]} {s_wdat_data[367]} {s_wdat_data[368]} {s_wdat_data[369]} {s_wdat_data[370]} {s_wdat_data[371]} {s_wdat_data[372]} {s_wdat_data[373]} {s_wdat_data[374]} {s_wdat_data[375]} {s_wdat_data[376]} {s_wdat_data[377]} {s_wdat_data[378]} {s_wdat_data[379]} {s_wdat_data[380]} {s_wdat_data[381]} {s_wdat_data[382]} {s_wdat_data[383]} {s_wdat_data[384]} {s_wdat_data[385]} {s_wdat_data[386]} {s_wdat_data[387]} {s_wdat_data[388]} {s_wdat_data[389]} {s_wdat_data[390]} {s_wdat_data[391]} {s_wdat_data[392]} {s_wdat_data[393]} {s_wdat_data[394]} {s_wdat_data[395]} {s_wdat_data[396]} {s_wdat_data[397]} {s_wdat_data[398]} {s_wdat_data[399]} {s_wdat_data[400]} {s_wdat_data[401]} {s_wdat_data[402]} {s_wdat_data[403]} {s_wdat_data[404]} {s_wdat_data[405]} {s_wdat_data[406]} {s_wdat_data[407]} {s_wdat_data[408]} {s_wdat_data[409]} {s_wdat_data[410]} {s_wdat_data[411]} {s_wdat_data[412]} {s_wdat_data[413]} {s_wdat_data[414]} {s_wdat_data[415]} {s_wdat_data[416]} {s_wdat_data[417]} {s_wdat_data[418]} {s_wdat_data[419]} {s_wdat_data[420]} {s_wdat_data[421]} {s_wdat_data[422]} {s_wdat_data[423]} {s_wdat_data[424]} {s_wdat_data[425]} {s_wdat_data[426]} {s_wdat_data[427]} {s_wdat_data[428]} {s_wdat_data[429]} {s_wdat_data[430]} {s_wdat_data[431]} {s_wdat_data[432]} {s_wdat_data[433]} {s_wdat_data[434]} {s_wdat_data[435]} {s_wdat_data[436]} {s_wdat_data[437]} {s_wdat_data[438]} {s_wdat_data[439]} {s_wdat_data[440]} {s_wdat_data[441]} {s_wdat_data[442]} {s_wdat_data[443]} {s_wdat_data[444]} {s_wdat_data[445]} {s_wdat_data[446]} {s_wdat_data[447]} {s_wdat_data[448]} {s_wdat_data[449]} {s_wdat_data[450]} {s_wdat_data[451]} {s_wdat_data[452]} {s_wdat_data[453]} {s_wdat_data[454]} {s_wdat_data[455]} {s_wdat_data[456]} {s_wdat_data[457]} {s_wdat_data[458]} {s_wdat_data[459]} {s_wdat_data[460]} {s_wdat_data[461]} {s_wdat_data[462]} {s_wdat_data[463]} {s_wdat_data[464]} {s_wdat_data[465]} {s_wdat_data[466]} {s_wdat_data[467]} {s_wdat_data[468]} {s_wdat_data[469]} {s_wdat_data[470]} {s_wdat_data[471]} {s_wdat_data[472]} {s_wdat_data[473]} {s_wdat_data[474]} {s_wdat_data[475]} {s_wdat_data[476]} {s_wdat_data[477]} {s_wdat_data[478]} {s_wdat_data[479]} {s_wdat_data[480]} {s_wdat_data[481]} {s_wdat_data[482]} {s_wdat_data[483]} {s_wdat_data[484]} {s_wdat_data[485]} {s_wdat_data[486]} {s_wdat_data[487]} {s_wdat_data[488]} {s_wdat_data[489]} {s_wdat_data[490]} {s_wdat_data[491]} {s_wdat_data[492]} {s_wdat_data[493]} {s_wdat_data[494]} {s_wdat_data[495]} {s_wdat_data[496]} {s_wdat_data[497]} {s_wdat_data[498]} {s_wdat_data[499]} {s_wdat_data[500]} {s_wdat_data[501]} {s_wdat_data[502]} {s_wdat_data[503]} {s_wdat_data[504]} {s_wdat_data[505]} {s_wdat_data[506]} {s_wdat_data[507]} {s_wdat_data[508]} {s_wdat_data[509]} {s_wdat_data[510]} {s_wdat_data[511]} {s_wrsp_opcode[1]}}
   1255 {{obuf_write_data[128]} {obuf_write_data[129]} {obuf_write_data[130]} {obuf_write_data[131]} {obuf_write_data[132]} {obuf_write_data[133]} {obuf_write_data[134]} {obuf_write_data[135]} {obuf_write_data[136]} {obuf_write_data[137]} {obuf_write_data[138]} {obuf_write_data[139]} {obuf_write_data[140]} {obuf_write_data[141]} {obuf_write_data[142]} {obuf_write_data[143]} {obuf_write_data[144]} {obuf_write_data[145]} {obuf_write_data[146]} {obuf_write_data[147]} {obuf_write_data[148]} {obuf_write_data[149]} {obuf_write_data[150]} {obuf_write_data[151]} {obuf_write_data[152]} {obuf_write_data[153]} {obuf_write_data[154]} {obuf_write_data[155]} {obuf_write_data[156]} {obuf_write_data[157]} {obuf_write_data[158]} {obuf_write_data[159]} {obuf_write_data[160]} {obuf_write_data[161]} {obuf_write_data[162]} {obuf_write_data[163]} {obuf_write_data[164]} {obuf_write_data[165]} {obuf_write_data[166]} {obuf_write_data[167]} {obuf_write_data[168]} {obuf_write_data[169]} {obuf_write_data[170]} {obuf_write_data[171]} {obuf_write_data[172]} {obuf_write_data[173]} {obuf_write_data[174]} {obuf_write_data[175]} {obuf_write_data[176]} {obuf_write_data[177]} {obuf_write_data[178]} {obuf_write_data[179]} {obuf_write_data[180]} {obuf_write_data[181]} {obuf_write_data[182]} {obuf_write_data[183]} {obuf_write_data[184]} {obuf_write_data[185]} {obuf_write_data[186]} {obuf_write_data[187]} {obuf_write_data[188]} {obuf_write_data[189]} {obuf_write_data[190]} {obuf_write_data[191]} {obuf_write_data[192]} {obuf_write_data[193]} {obuf_write_data[194]} {obuf_write_data[195]} {obuf_write_data[196]} {obuf_write_data[197]} {obuf_write_data[198]} {obuf_write_data[199]} {obuf_write_data[200]} {obuf_write_data[201]} {obuf_write_data[202]} {obuf_write_data[203]} {obuf_write_data[204]} {obuf_write_data[205]} {obuf_write_data[206]} {obuf_write_data[207]} {obuf_write_data[208]} {obuf_write_data[209]} {obuf_write_data[210]} {obuf_write_data[211]} {obuf_write_data[212]} {obuf_write_data[213]} {obuf_write_data[214]} {obuf_write_data[215]} {obuf_write_data[216]} {obuf_write_data[217]} {obuf_write_data[218]} {obuf_write_data[219]} {obuf_write_data[220]} {obuf_write_data[221]} {obuf_write_data[222]} {obuf_write_data[223]} {obuf_write_data[224]} {obuf_write_data[225]} {obuf_write_data[226]} {obuf_write_data[227]} {obuf_write_data[228]} {obuf_write_data[229]} {obuf_write_data[230]} {obuf_write_data[231]} {obuf_write_data[232]} {obuf_write_data[233]} {obuf_write_data[234]} {obuf_write_data[235]} {obuf_write_data[236]} {obuf_write_data[237]} {obuf_write_data[238]} {obuf_write_data[239]} {obuf_write_data[240]} {obuf_write_data[241]} {obuf_write_data[242]} {obuf_write_data[243]} {obuf_write_data[244]} {obuf_write_data[245]} {obuf_write_data[246]} {obuf_write_data[247]} {obuf_write_data[248]} {obuf_write_data[249]} {obuf_write_data[250]} {obuf_write_data[251]} {obuf_write_data[252]} {obuf_write_data[253]} {obuf_write_data[254]} {obuf_write_data[255]} {obuf_write_data[256]} {obuf_write_data[257]} {obuf_write_data[258]} {obuf_write_data[259]} {obuf_write_data[260]} {obuf_write_data[261]} {obuf_write_data[262]} {obuf_write_data[263]} {obuf_write_data[264]} {obuf_write_data[265]} {obuf_write_data[266]} {obuf_write_data[267]} {obuf_write_data[268]} {obuf_write_data[269]} {obuf_write_data[270]} {obuf_write_data[271]} {obuf_write_data[272]} {obuf_write_data[273]} {obuf_write_data[274]} {obuf_write_data[275]} {obuf_write_data[276]} {obuf_write_data[277]} {obuf_write_data[278]} {obuf_write_data[279]} {obuf_write_data[280]} {obuf_write_data[281]} {obuf_write_data[282]} {obuf_write_data[283]} {obuf_write_data[284]} {obuf_write_data[285]} {obuf_write_data[286]} {obuf_write_data[287]} {obuf_write_data[288]} {obuf_write_data[289]} {obuf_write_data[290]} {obuf_write_data[291]} {obuf_write_data[292]} {obuf_write_data[293]} {obuf_write_data[294]} {obuf_write_data[295]} {obuf_write_data[296]} {obuf_write_data[297]} {obuf_write_data[298]} {obuf_write_data[299]} {obuf_write_data[300]} {obuf_write_data[301]} {obuf_write_data[302]} {obuf_write_data[303]} {obuf_write_data[304]} {obuf_write_data[305]} {obuf_write_data[306]} {obuf_write_data[307]} {obuf_write_data[308]} {obuf_write_data[309]} {obuf_write_data[310]} {obuf_write_data[311]} {obuf_write_data[312]} {obuf_write_data[313]} {obuf_write_data[314]} {obuf_write_data[315]} {obuf_write_data[316]} {obuf_write_data[317]} {obuf_write_data[318]} {obuf_write_data[319]} {obuf_write_data[320]} {obuf_write_data[321]} {obuf_write_data[322]} {obuf_write_data[323]} {obuf_write_data[324]} {obuf_write_data[325]} {obuf_write_data[326]} {obuf_write_data[327]} {obuf_write_data[328]} {obuf_write_data[329]} {obuf_write_data[330]} {obuf_write_data[331]} {obuf_write_data[332]} {obuf_write_data[333]} {obuf_write_data[334]} {obuf_write_data[335]} {obuf_write_data[336]} {obuf_write_data[337]} {obuf_write_data[338]} {obuf_write_data[339]} {obuf_write_data[340]} {obuf_write_data[341]} {obuf_write_data[342]} {obuf_write_data[343]} {obuf_write_data[344]} {obuf_write_data[345]} {obuf_write_data[346]} {obuf_write_data[347]} {obuf_write_data[348]} {obuf_write_data[349]} {obuf_write_data[350]} {obuf_write_data[351]} {obuf_write_data[352]} {obuf_write_data[353]} {obuf_write_data[354]} {obuf_write_data[355]} {obuf_write_data[356]} {obuf_write_data[357]} {obuf_write_data[358]} {obuf_write_data[359]} {obuf_write_data[360]} {obuf_write_data[361]} {obuf_write_data[362]} {obuf_write_data[363]} {obuf_write_data[364]} {obuf_write_data[365]} {obuf_write_data[366]} {obuf_write_data[367]} {obuf_write_data[368]} {obuf_write_data[369]} {obuf_write_data[370]} {obuf_write_data[371]} {obuf_write_data[372]} {obuf_write_data[373]} {obuf_write_data[374]} {obuf_write_data[375]} {obuf_write_data[376]} {obuf_write_data[377]} {obuf_write_data[378]} {obuf_write_data[379]} {obuf_write_data[380]} {obuf_write_data[381]} {obuf_write_data[382]} {obuf_write_data[383]} {obuf_write_data[384]} {obuf_write_data[385]} {obuf_write_data[386]} {obuf_write_data[387]} {obuf_write_data[388]} {obuf_write_data[389]} {obuf_write_data[390]} {obuf_write_data[391]} {obuf_write_data[392]} {obuf_write_data[393]} {obuf_write_data[394]} {obuf_write_data[395]} {obuf_write_data[396]} {obuf_write_data[397]} {obuf_write_data[398]} {obuf_write_data[399]} {obuf_write_data[400]} {obuf_write_data[401]} {obuf_write_data[402]} {obuf_write_data[403]} {obuf_write_data[404]} {obuf_write_data[405]} {obuf_write_data[406]} {obuf_write_data[407]} {obuf_write_data[408]} {obuf_write_data[409]} {obuf_write_data[410]} {obuf_write_data[411]} {obuf_write_data[412]} {obuf_write_data[413]} {obuf_write_data[414]} {obuf_write_data[415]} {obuf_write_data[416]} {obuf_write_data[417]} {obuf_write_data[418]} {obuf_write_data[419]} {obuf_write_data[420]} {obuf_write_data[421]} {obuf_write_data[422]} {obuf_write_data[423]} {obuf_write_data[424]} {obuf_write_data[425]} {obuf_write_data[426]} {obuf_write_data[427]} {obuf_write_data[428]} {obuf_write_data[429]} {obuf_write_data[430]} {obuf_write_data[431]} {obuf_write_data[432]} {obuf_write_data[433]} {obuf_write_data[434]} {obuf_write_data[435]} {obuf_write_data[436]} {obuf_write_data[437]} {obuf_write_data[438]} {obuf_write_data[439]} {obuf_write_data[440]} {obuf_write_data[441]} {obuf_write_data[442]} {obuf_write_data[443]} {obuf_write_data[444]} {obuf_write_data[445]} {obuf_write_data[446]} {obuf_write_data[447]} {obuf_write_data[448]} {obuf_write_data[449]} {obuf_write_data[450]} {obuf_write_data[451]} {obuf_write_data[452]} {obuf_write_data[453]} {obuf_write_data[454]} {obuf_write_data[455]} {obuf_write_data[456]} {obuf_write_data[457]} {obuf_write_data[458]} {obuf_write_data[459]} {obuf_write_data[460]} {obuf_write_data[461]} {obuf_write_data[462]} {obuf_write_data[463]} {obuf_write_data[464]} {obuf_write_data[465]} {obuf_write_data[466]} {obuf_write_data[467]} {obuf_write_data[468]} {obuf_write_data[469]} {obuf_write_data[470]} {obuf_write_data[471]} {obuf_write_data[472]} {obuf_write_data[473]} {obuf_write_data[474]} {obuf_write_data[475]} {obuf_write_data[476]} {obuf_write_data[477]} {obuf_write_data[478]} {obuf_write_data[479]} {obuf_write_data[480]} {obuf_write_data[481]} {obuf_write_data[482]} {obuf_write_data[483]} {obuf_write_data[484]} {obuf_write_data[485]} {obuf_write_data[486]} {obuf_write_data[487]} {obuf_write_data[488]} {obuf_write_data[489]} {obuf_write_data[490]} {obuf_write_data[491]} {obuf_write_data[492]} {obuf_write_data[493]} {obuf_write_data[494]} {obuf_write_data[495]} {obuf_write_data[496]} {obuf_write_data[497]} {obuf_write_data[498]} {obuf_write_data[499]} {obuf_write_data[500]} {obuf_write_data[501]} {obuf_write_data[502]} {obuf_write_data[503]} {obuf_write_data[504]} {obuf_write_data[505]} {obuf_write_data[506]} {obuf_write_data[507]} {obuf_write_data[508]} {obuf_write_data[509]} {obuf_write_data[510]} {obuf_write_data[511]}}
   1256 {{wt_alloc_line[0]}}
-  1257 {{s_wrsp_opcode[2]}}
+  1258 {{s_wdat_error[0]} {s_wrsp_opcode[2]}}
   1261 {{wt_alloc_line[4]}}
-  1266 {{s_wdat_error[1]} {s_wrsp_opcode[3]}}
-  1268 {{s_wrsp_opcode[0]}}
-  1270 {{s_wdat_error[0]} {s_wrsp_opcode[1]} {wt_alloc_line[1]}}
+  1269 {{s_wrsp_error[0]}}
+  1270 {{wt_alloc_line[1]}}
   1271 {{obuf_write_mask[80]} {obuf_write_mask[88]} {obuf_write_mask[96]} {obuf_write_mask[104]} {obuf_write_mask[112]} {obuf_write_mask[120]} {wt_alloc_line[5]}}
-  1273 {{wt_alloc_line[13]}}
-  1275 {{wt_alloc_line[25]} {wt_alloc_line[37]}}
-  1278 {{wt_alloc_line[41]}}
-  1279 {{wt_alloc_line[33]}}
-  1280 {{wt_alloc_line[12]} {wt_alloc_line[17]}}
-  1281 {{wt_alloc_line[20]} {wt_alloc_line[21]} {wt_alloc_line[36]}}
-  1282 {{wt_alloc_line[29]}}
-  1284 {{wt_alloc_line[2]} {wt_alloc_line[40]}}
-  1285 {{wt_alloc_line[28]}}
-  1286 {{wt_alloc_line[16]} {wt_alloc_line[32]}}
+  1274 {{wt_alloc_line[13]}}
+  1275 {{wt_alloc_line[37]}}
+  1276 {{wt_alloc_line[25]}}
+  1279 {{wt_alloc_line[41]}}
+  1280 {{wt_alloc_line[12]} {wt_alloc_line[17]} {wt_alloc_line[33]}}
+  1282 {{wt_alloc_line[20]} {wt_alloc_line[21]} {wt_alloc_line[29]} {wt_alloc_line[36]}}
+  1284 {{wt_alloc_line[2]}}
+  1285 {{wt_alloc_line[40]}}
+  1286 {{wt_alloc_line[28]} {wt_alloc_line[32]}}
+  1287 {{wt_alloc_line[16]}}
   1288 {{wt_alloc_line[24]}}
   1295 {{obuf_write_mask[0]} {obuf_write_mask[8]} {obuf_write_mask[16]} {obuf_write_mask[24]} {obuf_write_mask[32]} {obuf_write_mask[40]} {obuf_write_mask[48]} {obuf_write_mask[56]} {obuf_write_mask[64]} {obuf_write_mask[72]}}
   1297 {{obuf_write_mask[496]} {obuf_write_mask[504]}}
-  1306 {{wt_alloc_line[14]} {wt_alloc_line[35]}}
-  1307 {{wt_alloc_line[6]} {wt_alloc_line[10]} {wt_alloc_line[27]}}
-  1308 {{wt_alloc_line[39]}}
-  1309 {{wt_alloc_line[31]}}
+  1307 {{wt_alloc_line[14]} {wt_alloc_line[35]}}
+  1308 {{wt_alloc_line[6]} {wt_alloc_line[10]} {wt_alloc_line[27]}}
+  1309 {{wt_alloc_line[39]}}
+  1310 {{wt_alloc_line[31]}}
   1311 {{obuf_write_index[1]} {obuf_write_index[2]} {wt_alloc_line[8]}}
   1314 {{obuf_write_index[0]} {obuf_write_index[3]}}
   1315 {{wt_alloc_line[3]}}
   1320 {{wt_alloc_line[9]}}
   1322 {{obuf_write_mask[208]} {obuf_write_mask[216]} {obuf_write_mask[224]} {obuf_write_mask[232]} {obuf_write_mask[240]} {obuf_write_mask[248]}}
   1323 {{obuf_write_mask[336]} {obuf_write_mask[344]} {obuf_write_mask[352]} {obuf_write_mask[360]} {obuf_write_mask[368]} {obuf_write_mask[376]} {obuf_write_mask[384]} {obuf_write_mask[392]} {obuf_write_mask[400]} {obuf_write_mask[408]} {obuf_write_mask[416]} {obuf_write_mask[424]} {obuf_write_mask[432]} {obuf_write_mask[440]} {obuf_write_mask[448]} {obuf_write_mask[456]} {obuf_write_mask[464]} {obuf_write_mask[472]} {obuf_write_mask[480]} {obuf_write_mask[488]}}
-  1332 {{wt_alloc_line[30]}}
-  1333 {{wt_alloc_line[22]} {wt_alloc_line[38]}}
-  1335 {{wt_alloc_line[18]} {wt_alloc_line[26]}}
-  1336 {{wt_alloc_line[11]} {wt_alloc_line[19]} {wt_alloc_line[34]}}
-  1338 {{obuf_write_mask[81]} {obuf_write_mask[82]} {obuf_write_mask[83]} {obuf_write_mask[84]} {obuf_write_mask[85]} {obuf_write_mask[86]} {obuf_write_mask[87]} {obuf_write_mask[89]} {obuf_write_mask[90]} {obuf_write_mask[91]} {obuf_write_mask[92]} {obuf_write_mask[93]} {obuf_write_mask[94]} {obuf_write_mask[95]} {obuf_write_mask[97]} {obuf_write_mask[98]} {obuf_write_mask[99]} {obuf_write_mask[100]} {obuf_write_mask[101]} {obuf_write_mask[102]} {obuf_write_mask[103]} {obuf_write_mask[105]} {obuf_write_mask[106]} {obuf_write_mask[107]} {obuf_write_mask[108]} {obuf_write_mask[109]} {obuf_write_mask[110]} {obuf_write_mask[111]} {obuf_write_mask[113]} {obuf_write_mask[114]} {obuf_write_mask[115]} {obuf_write_mask[116]} {obuf_write_mask[117]} {obuf_write_mask[118]} {obuf_write_mask[119]} {obuf_write_mask[121]} {obuf_write_mask[122]} {obuf_write_mask[123]} {obuf_write_mask[124]} {obuf_write_mask[125]} {obuf_write_mask[126]} {obuf_write_mask[127]} {obuf_write_mask[256]} {obuf_write_mask[264]} {obuf_write_mask[272]} {obuf_write_mask[280]} {obuf_write_mask[288]} {obuf_write_mask[296]} {obuf_write_mask[304]} {obuf_write_mask[312]} {obuf_write_mask[320]} {obuf_write_mask[328]} {wt_alloc_line[15]} {wt_alloc_line[23]}}
-  1339 {{wt_alloc_line[7]}}
-  1340 {{obuf_write_mask[128]} {obuf_write_mask[136]} {obuf_write_mask[144]} {obuf_write_mask[152]} {obuf_write_mask[160]} {obuf_write_mask[168]} {obuf_write_mask[176]} {obuf_write_mask[184]} {obuf_write_mask[192]} {obuf_write_mask[200]}}
-  1349 {m_wreq_ready {wt_alloc_index[1]}}
-  1350 {{wt_alloc_index[2]}}
+  1333 {{wt_alloc_line[22]} {wt_alloc_line[30]}}
+  1334 {{wt_alloc_line[38]}}
+  1335 {{wt_alloc_line[26]}}
+  1336 {{wt_alloc_line[11]} {wt_alloc_line[18]} {wt_alloc_line[34]}}
+  1337 {{wt_alloc_line[19]}}
+  1338 {{obuf_write_mask[81]} {obuf_write_mask[82]} {obuf_write_mask[83]} {obuf_write_mask[84]} {obuf_write_mask[85]} {obuf_write_mask[86]} {obuf_write_mask[87]} {obuf_write_mask[89]} {obuf_write_mask[90]} {obuf_write_mask[91]} {obuf_write_mask[92]} {obuf_write_mask[93]} {obuf_write_mask[94]} {obuf_write_mask[95]} {obuf_write_mask[97]} {obuf_write_mask[98]} {obuf_write_mask[99]} {obuf_write_mask[100]} {obuf_write_mask[101]} {obuf_write_mask[102]} {obuf_write_mask[103]} {obuf_write_mask[105]} {obuf_write_mask[106]} {obuf_write_mask[107]} {obuf_write_mask[108]} {obuf_write_mask[109]} {obuf_write_mask[110]} {obuf_write_mask[111]} {obuf_write_mask[113]} {obuf_write_mask[114]} {obuf_write_mask[115]} {obuf_write_mask[116]} {obuf_write_mask[117]} {obuf_write_mask[118]} {obuf_write_mask[119]} {obuf_write_mask[121]} {obuf_write_mask[122]} {obuf_write_mask[123]} {obuf_write_mask[124]} {obuf_write_mask[125]} {obuf_write_mask[126]} {obuf_write_mask[127]} {obuf_write_mask[256]} {obuf_write_mask[264]} {obuf_write_mask[272]} {obuf_write_mask[280]} {obuf_write_mask[288]} {obuf_write_mask[296]} {obuf_write_mask[304]} {obuf_write_mask[312]} {obuf_write_mask[320]} {obuf_write_mask[328]}}
+  1339 {{wt_alloc_line[15]} {wt_alloc_line[23]}}
+  1340 {{obuf_write_mask[128]} {obuf_write_mask[136]} {obuf_write_mask[144]} {obuf_write_mask[152]} {obuf_write_mask[160]} {obuf_write_mask[168]} {obuf_write_mask[176]} {obuf_write_mask[184]} {obuf_write_mask[192]} {obuf_write_mask[200]} {wt_alloc_line[7]}}
   1362 {{obuf_write_mask[1]} {obuf_write_mask[2]} {obuf_write_mask[3]} {obuf_write_mask[4]} {obuf_write_mask[5]} {obuf_write_mask[6]} {obuf_write_mask[7]} {obuf_write_mask[9]} {obuf_write_mask[10]} {obuf_write_mask[11]} {obuf_write_mask[12]} {obuf_write_mask[13]} {obuf_write_mask[14]} {obuf_write_mask[15]} {obuf_write_mask[17]} {obuf_write_mask[18]} {obuf_write_mask[19]} {obuf_write_mask[20]} {obuf_write_mask[21]} {obuf_write_mask[22]} {obuf_write_mask[23]} {obuf_write_mask[25]} {obuf_write_mask[26]} {obuf_write_mask[27]} {obuf_write_mask[28]} {obuf_write_mask[29]} {obuf_write_mask[30]} {obuf_write_mask[31]} {obuf_write_mask[33]} {obuf_write_mask[34]} {obuf_write_mask[35]} {obuf_write_mask[36]} {obuf_write_mask[37]} {obuf_write_mask[38]} {obuf_write_mask[39]} {obuf_write_mask[41]} {obuf_write_mask[42]} {obuf_write_mask[43]} {obuf_write_mask[44]} {obuf_write_mask[45]} {obuf_write_mask[46]} {obuf_write_mask[47]} {obuf_write_mask[49]} {obuf_write_mask[50]} {obuf_write_mask[51]} {obuf_write_mask[52]} {obuf_write_mask[53]} {obuf_write_mask[54]} {obuf_write_mask[55]} {obuf_write_mask[57]} {obuf_write_mask[58]} {obuf_write_mask[59]} {obuf_write_mask[60]} {obuf_write_mask[61]} {obuf_write_mask[62]} {obuf_write_mask[63]} {obuf_write_mask[65]} {obuf_write_mask[66]} {obuf_write_mask[67]} {obuf_write_mask[68]} {obuf_write_mask[69]} {obuf_write_mask[70]} {obuf_write_mask[71]} {obuf_write_mask[73]} {obuf_write_mask[74]} {obuf_write_mask[75]} {obuf_write_mask[76]} {obuf_write_mask[77]} {obuf_write_mask[78]} {obuf_write_mask[79]}}
-  1367 {{wt_alloc_index[0]}}
-  1369 {{wt_alloc_index[3]}}
+  1368 {m_wreq_ready}
+  1372 {{wt_alloc_index[2]}}
+  1373 {{wt_alloc_index[1]}}
   1374 {snp_release_valid}
   1375 {{obuf_write_mask[497]} {obuf_write_mask[498]} {obuf_write_mask[499]} {obuf_write_mask[500]} {obuf_write_mask[501]} {obuf_write_mask[502]} {obuf_write_mask[503]} {obuf_write_mask[505]} {obuf_write_mask[506]} {obuf_write_mask[507]} {obuf_write_mask[508]} {obuf_write_mask[509]} {obuf_write_mask[510]} {obuf_write_mask[511]}}
+  1393 {{wt_alloc_index[0]}}
+  1395 {{wt_alloc_index[3]}}
   1400 {{obuf_write_mask[209]} {obuf_write_mask[210]} {obuf_write_mask[211]} {obuf_write_mask[212]} {obuf_write_mask[213]} {obuf_write_mask[214]} {obuf_write_mask[215]} {obuf_write_mask[217]} {obuf_write_mask[218]} {obuf_write_mask[219]} {obuf_write_mask[220]} {obuf_write_mask[221]} {obuf_write_mask[222]} {obuf_write_mask[223]} {obuf_write_mask[225]} {obuf_write_mask[226]} {obuf_write_mask[227]} {obuf_write_mask[228]} {obuf_write_mask[229]} {obuf_write_mask[230]} {obuf_write_mask[231]} {obuf_write_mask[233]} {obuf_write_mask[234]} {obuf_write_mask[235]} {obuf_write_mask[236]} {obuf_write_mask[237]} {obuf_write_mask[238]} {obuf_write_mask[239]} {obuf_write_mask[241]} {obuf_write_mask[242]} {obuf_write_mask[243]} {obuf_write_mask[244]} {obuf_write_mask[245]} {obuf_write_mask[246]} {obuf_write_mask[247]} {obuf_write_mask[249]} {obuf_write_mask[250]} {obuf_write_mask[251]} {obuf_write_mask[252]} {obuf_write_mask[253]} {obuf_write_mask[254]} {obuf_write_mask[255]}}
   1401 {{obuf_write_mask[337]} {obuf_write_mask[338]} {obuf_write_mask[339]} {obuf_write_mask[340]} {obuf_write_mask[341]} {obuf_write_mask[342]} {obuf_write_mask[343]} {obuf_write_mask[345]} {obuf_write_mask[346]} {obuf_write_mask[347]} {obuf_write_mask[348]} {obuf_write_mask[349]} {obuf_write_mask[350]} {obuf_write_mask[351]} {obuf_write_mask[353]} {obuf_write_mask[354]} {obuf_write_mask[355]} {obuf_write_mask[356]} {obuf_write_mask[357]} {obuf_write_mask[358]} {obuf_write_mask[359]} {obuf_write_mask[361]} {obuf_write_mask[362]} {obuf_write_mask[363]} {obuf_write_mask[364]} {obuf_write_mask[365]} {obuf_write_mask[366]} {obuf_write_mask[367]} {obuf_write_mask[369]} {obuf_write_mask[370]} {obuf_write_mask[371]} {obuf_write_mask[372]} {obuf_write_mask[373]} {obuf_write_mask[374]} {obuf_write_mask[375]} {obuf_write_mask[377]} {obuf_write_mask[378]} {obuf_write_mask[379]} {obuf_write_mask[380]} {obuf_write_mask[381]} {obuf_write_mask[382]} {obuf_write_mask[383]} {obuf_write_mask[385]} {obuf_write_mask[386]} {obuf_write_mask[387]} {obuf_write_mask[388]} {obuf_write_mask[389]} {obuf_write_mask[390]} {obuf_write_mask[391]} {obuf_write_mask[393]} {obuf_write_mask[394]} {obuf_write_mask[395]} {obuf_write_mask[396]} {obuf_write_mask[397]} {obuf_write_mask[398]} {obuf_write_mask[399]} {obuf_write_mask[401]} {obuf_write_mask[402]} {obuf_write_mask[403]} {obuf_write_mask[404]} {obuf_write_mask[405]} {obuf_write_mask[406]} {obuf_write_mask[407]} {obuf_write_mask[409]} {obuf_write_mask[410]} {obuf_write_mask[411]} {obuf_write_mask[412]} {obuf_write_mask[413]} {obuf_write_mask[414]} {obuf_write_mask[415]} {obuf_write_mask[417]} {obuf_write_mask[418]} {obuf_write_mask[419]} {obuf_write_mask[420]} {obuf_write_mask[421]} {obuf_write_mask[422]} {obuf_write_mask[423]} {obuf_write_mask[425]} {obuf_write_mask[426]} {obuf_write_mask[427]} {obuf_write_mask[428]} {obuf_write_mask[429]} {obuf_write_mask[430]} {obuf_write_mask[431]} {obuf_write_mask[433]} {obuf_write_mask[434]} {obuf_write_mask[435]} {obuf_write_mask[436]} {obuf_write_mask[437]} {obuf_write_mask[438]} {obuf_write_mask[439]} {obuf_write_mask[441]} {obuf_write_mask[442]} {obuf_write_mask[443]} {obuf_write_mask[444]} {obuf_write_mask[445]} {obuf_write_mask[446]} {obuf_write_mask[447]} {obuf_write_mask[449]} {obuf_write_mask[450]} {obuf_write_mask[451]} {obuf_write_mask[452]} {obuf_write_mask[453]} {obuf_write_mask[454]} {obuf_write_mask[455]} {obuf_write_mask[457]} {obuf_write_mask[458]} {obuf_write_mask[459]} {obuf_write_mask[460]} {obuf_write_mask[461]} {obuf_write_mask[462]} {obuf_write_mask[463]} {obuf_write_mask[465]} {obuf_write_mask[466]} {obuf_write_mask[467]} {obuf_write_mask[468]} {obuf_write_mask[469]} {obuf_write_mask[470]} {obuf_write_mask[471]} {obuf_write_mask[473]} {obuf_write_mask[474]} {obuf_write_mask[475]} {obuf_write_mask[476]} {obuf_write_mask[477]} {obuf_write_mask[478]} {obuf_write_mask[479]} {obuf_write_mask[481]} {obuf_write_mask[482]} {obuf_write_mask[483]} {obuf_write_mask[484]} {obuf_write_mask[485]} {obuf_write_mask[486]} {obuf_write_mask[487]} {obuf_write_mask[489]} {obuf_write_mask[490]} {obuf_write_mask[491]} {obuf_write_mask[492]} {obuf_write_mask[493]} {obuf_write_mask[494]} {obuf_write_mask[495]}}
   1416 {{obuf_write_mask[257]} {obuf_write_mask[258]} {obuf_write_mask[259]} {obuf_write_mask[260]} {obuf_write_mask[261]} {obuf_write_mask[262]} {obuf_write_mask[263]} {obuf_write_mask[265]} {obuf_write_mask[266]} {obuf_write_mask[267]} {obuf_write_mask[268]} {obuf_write_mask[269]} {obuf_write_mask[270]} {obuf_write_mask[271]} {obuf_write_mask[273]} {obuf_write_mask[274]} {obuf_write_mask[275]} {obuf_write_mask[276]} {obuf_write_mask[277]} {obuf_write_mask[278]} {obuf_write_mask[279]} {obuf_write_mask[281]} {obuf_write_mask[282]} {obuf_write_mask[283]} {obuf_write_mask[284]} {obuf_write_mask[285]} {obuf_write_mask[286]} {obuf_write_mask[287]} {obuf_write_mask[289]} {obuf_write_mask[290]} {obuf_write_mask[291]} {obuf_write_mask[292]} {obuf_write_mask[293]} {obuf_write_mask[294]} {obuf_write_mask[295]} {obuf_write_mask[297]} {obuf_write_mask[298]} {obuf_write_mask[299]} {obuf_write_mask[300]} {obuf_write_mask[301]} {obuf_write_mask[302]} {obuf_write_mask[303]} {obuf_write_mask[305]} {obuf_write_mask[306]} {obuf_write_mask[307]} {obuf_write_mask[308]} {obuf_write_mask[309]} {obuf_write_mask[310]} {obuf_write_mask[311]} {obuf_write_mask[313]} {obuf_write_mask[314]} {obuf_write_mask[315]} {obuf_write_mask[316]} {obuf_write_mask[317]} {obuf_write_mask[318]} {obuf_write_mask[319]} {obuf_write_mask[321]} {obuf_write_mask[322]} {obuf_write_mask[323]} {obuf_write_mask[324]} {obuf_write_mask[325]} {obuf_write_mask[326]} {obuf_write_mask[327]} {obuf_write_mask[329]} {obuf_write_mask[330]} {obuf_write_mask[331]} {obuf_write_mask[332]} {obuf_write_mask[333]} {obuf_write_mask[334]} {obuf_write_mask[335]}}
@@ -160,199 +165,202 @@ set input_budgets {
   1434 {{snp_release_index[1]}}
   1440 {{snp_release_index[2]}}
   1445 {{snp_release_index[3]}}
-  1464 {{snp_hold_index[1]}}
-  1475 {{snp_hold_index[3]}}
-  1485 {{wt_alloc_opcode[0]}}
-  1487 {{wt_alloc_opcode[2]}}
-  1489 {{snp_hold_index[2]}}
+  1462 {{snp_hold_index[1]}}
+  1473 {{snp_hold_index[3]}}
+  1485 {{wt_alloc_opcode[0]} {wt_alloc_opcode[2]}}
+  1487 {{snp_hold_index[2]}}
   1495 {{wt_alloc_opcode[1]}}
-  1501 {{wt_alloc_opcode[3]}}
-  1507 {{snp_hold_index[0]}}
+  1499 {{wt_alloc_opcode[3]}}
+  1505 {{snp_hold_index[0]}}
   1511 {{wt_alloc_rtype[1]}}
   1520 {{wt_alloc_rtype[0]}}
-  1533 {wt_alloc_nosnoop wt_alloc_poison}
+  1532 {wt_alloc_poison}
+  1533 {wt_alloc_nosnoop}
   1553 {{wt_alloc_rt_index[0]} {wt_alloc_rt_index[1]} {wt_alloc_rt_index[2]} {wt_alloc_rt_index[3]} {wt_alloc_rt_index[4]}}
   1573 {{wt_alloc_tag[0]} {wt_alloc_tag[1]} {wt_alloc_tag[2]} {wt_alloc_tag[3]} {wt_alloc_tag[4]} {wt_alloc_tag[5]} {wt_alloc_tag[6]} {wt_alloc_tag[7]} {wt_alloc_tag[8]} {wt_alloc_tag[9]} {wt_alloc_tag[10]} {wt_alloc_tag[11]} {wt_alloc_tag[12]} {wt_alloc_tag[13]} {wt_alloc_tag[14]} {wt_alloc_tag[15]}}
   1574 {{wt_alloc_id[0]} {wt_alloc_id[1]} {wt_alloc_id[2]} {wt_alloc_id[3]} {wt_alloc_id[4]} {wt_alloc_id[5]}}
-  1587 {wt_alloc_valid}
-  1688 {m_ack_ready}
-  1765 {{wt_alloc_bidx[0]} {wt_alloc_bidx[3]}}
-  1766 {{wt_alloc_bidx[2]}}
-  1767 {{wt_alloc_bidx[1]}}
-  1827 {snp_hold_valid}
+  1621 {wt_alloc_valid}
+  1683 {m_ack_ready}
+  1766 {{wt_alloc_bidx[1]} {wt_alloc_bidx[2]}}
+  1767 {{wt_alloc_bidx[3]}}
+  1768 {{wt_alloc_bidx[0]}}
+  1810 {snp_hold_valid}
 }
 set output_budgets {
-  665 {wt_retire_valid}
+  686 {wt_retire_valid}
   829 {{wt_commit_line[32]} {wt_commit_line[35]} {wt_commit_line[38]}}
   830 {{wt_commit_line[8]} {wt_commit_line[17]} {wt_commit_line[20]} {wt_commit_line[31]} {wt_commit_line[41]}}
   831 {{wt_commit_line[0]} {wt_commit_line[3]} {wt_commit_line[6]} {wt_commit_line[7]} {wt_commit_line[11]} {wt_commit_line[14]} {wt_commit_line[16]} {wt_commit_line[23]} {wt_commit_line[24]} {wt_commit_line[27]} {wt_commit_line[28]} {wt_commit_line[33]} {wt_commit_line[34]} {wt_commit_line[36]} {wt_commit_line[37]} {wt_commit_line[39]}}
   832 {{wt_commit_line[5]} {wt_commit_line[13]} {wt_commit_line[18]} {wt_commit_line[30]} {wt_commit_line[40]}}
   833 {{wt_commit_line[9]} {wt_commit_line[10]} {wt_commit_line[12]} {wt_commit_line[19]} {wt_commit_line[21]} {wt_commit_line[22]} {wt_commit_line[25]} {wt_commit_line[26]} {wt_commit_line[29]}}
   835 {{wt_commit_line[1]} {wt_commit_line[15]}}
-  841 {{wt_commit_line[2]}}
-  842 {{wt_commit_line[4]}}
-  875 {wt_commit_valid}
-  890 {m_wb_valid}
+  841 {{wt_commit_line[2]} {wt_commit_line[4]}}
+  896 {wt_commit_valid}
   915 {{m_wb_line[30]} {m_wb_line[31]} {m_wb_line[32]} {m_wb_line[33]} {m_wb_line[34]} {m_wb_line[35]} {m_wb_line[36]} {m_wb_line[37]}}
-  934 {{m_wb_data[346]} {m_wb_data[348]} {m_wb_data[349]} {m_wb_data[350]} {m_wb_data[351]} {m_wb_data[352]} {m_wb_data[353]} {m_wb_data[354]} {m_wb_data[355]} {m_wb_data[368]} {m_wb_data[369]} {m_wb_data[370]} {m_wb_data[371]} {m_wb_data[372]} {m_wb_data[373]} {m_wb_data[374]} {m_wb_data[375]} {m_wb_data[376]} {m_wb_data[377]} {m_wb_data[378]} {m_wb_data[379]} {m_wb_data[380]} {m_wb_data[381]} {m_wb_data[382]} {m_wb_data[383]} {m_wb_data[384]} {m_wb_data[385]} {m_wb_data[386]} {m_wb_data[387]} {m_wb_data[388]} {m_wb_data[389]} {m_wb_data[390]} {m_wb_data[391]} {m_wb_data[392]} {m_wb_data[393]} {m_wb_data[394]} {m_wb_data[395]} {m_wb_data[396]} {m_wb_data[397]} {m_wb_data[398]} {m_wb_data[399]} {m_wb_data[400]} {m_wb_data[401]} {m_wb_data[402]} {m_wb_data[403]} {m_wb_data[404]} {m_wb_data[405]} {m_wb_data[406]} {m_wb_data[407]} {m_wb_data[408]} {m_wb_data[409]} {m_wb_data[410]} {m_wb_data[411]} {m_wb_data[412]} {m_wb_data[413]} {m_wb_data[414]} {m_wb_data[415]} {m_wb_data[426]} {m_wb_data[427]} {m_wb_data[429]} {m_wb_data[430]} {m_wb_data[431]} {m_wb_data[432]} {m_wb_data[433]} {m_wb_data[435]} {m_wb_data[436]} {m_wb_data[437]} {m_wb_data[439]} {m_wb_data[440]} {m_wb_data[441]} {m_wb_data[442]} {m_wb_data[443]} {m_wb_data[445]} {m_wb_data[446]} {m_wb_data[447]} {m_wb_data[449]} {m_wb_data[450]} {m_wb_data[451]} {m_wb_data[452]} {m_wb_data[453]} {m_wb_data[455]} {m_wb_data[456]} {m_wb_data[457]} {m_wb_data[459]} {m_wb_data[460]} {m_wb_data[461]} {m_wb_data[462]} {m_wb_data[463]} {m_wb_data[465]} {m_wb_data[496]} {m_wb_data[497]} {m_wb_data[498]} {m_wb_data[499]} {m_wb_data[500]} {m_wb_data[501]} {m_wb_data[502]} {m_wb_data[503]} {m_wb_data[504]} {m_wb_data[505]} {m_wb_data[506]} {m_wb_data[507]} {m_wb_data[508]} {m_wb_data[509]} {m_wb_data[511]} {m_wb_mask[0]} {m_wb_mask[1]} {m_wb_mask[3]} {m_wb_mask[4]} {m_wb_mask[5]} {m_wb_mask[6]} {m_wb_mask[7]} {m_wb_mask[8]} {m_wb_mask[9]} {m_wb_mask[10]} {m_wb_mask[11]} {m_wb_mask[12]} {m_wb_mask[13]} {m_wb_mask[14]} {m_wb_mask[15]} {m_wb_mask[16]} {m_wb_mask[17]} {m_wb_mask[18]} {m_wb_mask[19]} {m_wb_mask[20]} {m_wb_mask[21]} {m_wb_mask[22]} {m_wb_mask[23]} {m_wb_mask[24]} {m_wb_mask[25]} {m_wb_mask[26]} {m_wb_mask[27]} {m_wb_mask[28]} {m_wb_mask[29]} {m_wb_mask[30]} {m_wb_mask[31]} {m_wb_mask[32]} {m_wb_mask[33]}}
-  935 {{m_wb_data[246]} {m_wb_data[247]} {m_wb_data[248]} {m_wb_data[249]} {m_wb_data[250]} {m_wb_data[251]} {m_wb_data[252]} {m_wb_data[253]} {m_wb_data[254]} {m_wb_data[255]} {m_wb_data[256]} {m_wb_data[257]} {m_wb_data[258]} {m_wb_data[259]} {m_wb_data[260]} {m_wb_data[261]} {m_wb_data[262]} {m_wb_data[263]} {m_wb_data[264]} {m_wb_data[265]} {m_wb_data[266]} {m_wb_data[267]} {m_wb_data[268]} {m_wb_data[269]} {m_wb_data[270]} {m_wb_data[271]} {m_wb_data[272]} {m_wb_data[273]} {m_wb_data[274]} {m_wb_data[275]} {m_wb_data[276]} {m_wb_data[277]} {m_wb_data[278]} {m_wb_data[279]} {m_wb_data[280]} {m_wb_data[281]} {m_wb_data[282]} {m_wb_data[283]} {m_wb_data[284]} {m_wb_data[285]} {m_wb_data[286]} {m_wb_data[287]} {m_wb_data[288]} {m_wb_data[289]} {m_wb_data[290]} {m_wb_data[291]} {m_wb_data[292]} {m_wb_data[293]} {m_wb_data[294]} {m_wb_data[295]} {m_wb_data[296]} {m_wb_data[297]} {m_wb_data[298]} {m_wb_data[299]} {m_wb_data[300]} {m_wb_data[301]} {m_wb_data[302]} {m_wb_data[303]} {m_wb_data[304]} {m_wb_data[305]} {m_wb_data[306]} {m_wb_data[307]} {m_wb_data[308]} {m_wb_data[309]} {m_wb_data[310]} {m_wb_data[311]} {m_wb_data[312]} {m_wb_data[313]} {m_wb_data[314]} {m_wb_data[315]} {m_wb_data[316]} {m_wb_data[317]} {m_wb_data[318]} {m_wb_data[319]} {m_wb_data[320]} {m_wb_data[321]} {m_wb_data[322]} {m_wb_data[323]} {m_wb_data[324]} {m_wb_data[325]} {m_wb_data[326]} {m_wb_data[327]} {m_wb_data[328]} {m_wb_data[329]} {m_wb_data[330]} {m_wb_data[331]} {m_wb_data[332]} {m_wb_data[333]} {m_wb_data[334]} {m_wb_data[335]} {m_wb_data[336]} {m_wb_data[337]} {m_wb_data[338]} {m_wb_data[339]} {m_wb_data[340]} {m_wb_data[341]} {m_wb_data[342]} {m_wb_data[343]} {m_wb_data[344]} {m_wb_data[345]} {m_wb_data[347]} {m_wb_data[356]} {m_wb_data[357]} {m_wb_data[358]} {m_wb_data[359]} {m_wb_data[360]} {m_wb_data[361]} {m_wb_data[362]} {m_wb_data[363]} {m_wb_data[364]} {m_wb_data[365]} {m_wb_data[366]} {m_wb_data[367]} {m_wb_data[416]} {m_wb_data[417]} {m_wb_data[418]} {m_wb_data[419]} {m_wb_data[420]} {m_wb_data[421]} {m_wb_data[422]} {m_wb_data[423]} {m_wb_data[424]} {m_wb_data[425]} {m_wb_data[428]} {m_wb_data[434]} {m_wb_data[438]} {m_wb_data[444]} {m_wb_data[448]} {m_wb_data[454]} {m_wb_data[458]} {m_wb_data[464]} {m_wb_data[466]} {m_wb_data[467]} {m_wb_data[468]} {m_wb_data[469]} {m_wb_data[470]} {m_wb_data[471]} {m_wb_data[472]} {m_wb_data[473]} {m_wb_data[474]} {m_wb_data[475]} {m_wb_data[476]} {m_wb_data[477]} {m_wb_data[478]} {m_wb_data[479]} {m_wb_data[480]} {m_wb_data[481]} {m_wb_data[482]} {m_wb_data[483]} {m_wb_data[484]} {m_wb_data[485]} {m_wb_data[486]} {m_wb_data[487]} {m_wb_data[488]} {m_wb_data[489]} {m_wb_data[490]} {m_wb_data[491]} {m_wb_data[492]} {m_wb_data[493]} {m_wb_data[494]} {m_wb_data[495]} {m_wb_data[510]} {m_wb_mask[2]}}
+  934 {{m_wb_data[246]} {m_wb_data[247]} {m_wb_data[248]} {m_wb_data[249]} {m_wb_data[250]} {m_wb_data[251]} {m_wb_data[252]} {m_wb_data[253]} {m_wb_data[254]} {m_wb_data[255]} {m_wb_data[256]} {m_wb_data[257]} {m_wb_data[258]} {m_wb_data[259]} {m_wb_data[260]} {m_wb_data[261]} {m_wb_data[262]} {m_wb_data[263]} {m_wb_data[264]} {m_wb_data[265]} {m_wb_data[266]} {m_wb_data[267]} {m_wb_data[268]} {m_wb_data[269]} {m_wb_data[270]} {m_wb_data[271]} {m_wb_data[272]} {m_wb_data[273]} {m_wb_data[274]} {m_wb_data[275]} {m_wb_data[276]} {m_wb_data[277]} {m_wb_data[278]} {m_wb_data[279]} {m_wb_data[280]} {m_wb_data[281]} {m_wb_data[282]} {m_wb_data[283]} {m_wb_data[284]} {m_wb_data[285]} {m_wb_data[286]} {m_wb_data[287]} {m_wb_data[288]} {m_wb_data[289]} {m_wb_data[290]} {m_wb_data[291]} {m_wb_data[292]} {m_wb_data[293]} {m_wb_data[294]} {m_wb_data[295]} {m_wb_data[296]} {m_wb_data[297]} {m_wb_data[298]} {m_wb_data[299]} {m_wb_data[300]} {m_wb_data[301]} {m_wb_data[302]} {m_wb_data[303]} {m_wb_data[304]} {m_wb_data[305]} {m_wb_data[306]} {m_wb_data[307]} {m_wb_data[308]} {m_wb_data[309]} {m_wb_data[310]} {m_wb_data[311]} {m_wb_data[312]} {m_wb_data[313]} {m_wb_data[314]} {m_wb_data[315]} {m_wb_data[316]} {m_wb_data[317]} {m_wb_data[318]} {m_wb_data[319]} {m_wb_data[320]} {m_wb_data[321]} {m_wb_data[322]} {m_wb_data[323]} {m_wb_data[324]} {m_wb_data[325]} {m_wb_data[326]} {m_wb_data[327]} {m_wb_data[328]} {m_wb_data[329]} {m_wb_data[330]} {m_wb_data[331]} {m_wb_data[332]} {m_wb_data[333]} {m_wb_data[334]} {m_wb_data[335]} {m_wb_data[336]} {m_wb_data[337]} {m_wb_data[338]} {m_wb_data[339]} {m_wb_data[340]} {m_wb_data[341]} {m_wb_data[342]} {m_wb_data[343]} {m_wb_data[344]} {m_wb_data[345]} {m_wb_data[346]} {m_wb_data[347]} {m_wb_data[348]} {m_wb_data[349]} {m_wb_data[350]} {m_wb_data[351]} {m_wb_data[352]} {m_wb_data[353]} {m_wb_data[354]} {m_wb_data[355]} {m_wb_data[396]} {m_wb_data[397]} {m_wb_data[398]} {m_wb_data[399]} {m_wb_data[400]} {m_wb_data[401]} {m_wb_data[402]} {m_wb_data[403]} {m_wb_data[404]} {m_wb_data[405]} {m_wb_data[406]} {m_wb_data[407]} {m_wb_data[408]} {m_wb_data[409]} {m_wb_data[410]} {m_wb_data[411]} {m_wb_data[412]} {m_wb_data[413]} {m_wb_data[414]} {m_wb_data[415]} {m_wb_data[416]} {m_wb_data[417]} {m_wb_data[418]} {m_wb_data[419]} {m_wb_data[420]} {m_wb_data[421]} {m_wb_data[422]} {m_wb_data[423]} {m_wb_data[424]} {m_wb_data[425]} {m_wb_data[426]} {m_wb_data[427]} {m_wb_data[428]} {m_wb_data[429]} {m_wb_data[430]} {m_wb_data[431]} {m_wb_data[432]} {m_wb_data[433]} {m_wb_data[434]} {m_wb_data[435]} {m_wb_data[436]} {m_wb_data[437]} {m_wb_data[438]} {m_wb_data[439]} {m_wb_data[440]} {m_wb_data[441]} {m_wb_data[442]} {m_wb_data[443]} {m_wb_data[444]} {m_wb_data[445]} {m_wb_data[446]} {m_wb_data[447]} {m_wb_data[448]} {m_wb_data[449]} {m_wb_data[450]} {m_wb_data[451]} {m_wb_data[452]} {m_wb_data[453]} {m_wb_data[454]} {m_wb_data[455]} {m_wb_data[456]} {m_wb_data[457]} {m_wb_data[458]} {m_wb_data[459]} {m_wb_data[460]} {m_wb_data[461]} {m_wb_data[462]} {m_wb_data[463]} {m_wb_data[464]} {m_wb_data[465]} {m_wb_data[466]} {m_wb_data[467]} {m_wb_data[468]} {m_wb_data[469]} {m_wb_data[470]} {m_wb_data[471]} {m_wb_data[472]} {m_wb_data[473]} {m_wb_data[474]} {m_wb_data[475]} {m_wb_data[476]} {m_wb_data[477]} {m_wb_data[478]} {m_wb_data[479]} {m_wb_data[480]} {m_wb_data[481]} {m_wb_data[482]} {m_wb_data[483]} {m_wb_data[484]} {m_wb_data[485]} {m_wb_data[486]} {m_wb_data[487]} {m_wb_data[489]} {m_wb_data[492]} {m_wb_data[496]} {m_wb_data[497]} {m_wb_data[498]} {m_wb_data[499]} {m_wb_data[500]} {m_wb_data[501]} {m_wb_data[502]} {m_wb_data[503]} {m_wb_data[504]} {m_wb_data[505]} {m_wb_data[506]} {m_wb_data[507]} {m_wb_data[508]} {m_wb_data[509]} {m_wb_data[510]} {m_wb_data[511]} {m_wb_mask[0]} {m_wb_mask[1]} {m_wb_mask[2]} {m_wb_mask[3]} {m_wb_mask[4]} {m_wb_mask[5]} {m_wb_mask[6]} {m_wb_mask[7]} {m_wb_mask[8]} {m_wb_mask[9]} {m_wb_mask[10]} {m_wb_mask[11]} {m_wb_mask[12]} {m_wb_mask[13]} {m_wb_mask[14]} {m_wb_mask[15]} {m_wb_mask[16]} {m_wb_mask[17]} {m_wb_mask[18]} {m_wb_mask[19]} {m_wb_mask[20]} {m_wb_mask[21]} {m_wb_mask[22]} {m_wb_mask[23]} {m_wb_mask[24]} {m_wb_mask[25]} {m_wb_mask[26]} {m_wb_mask[27]} {m_wb_mask[28]} {m_wb_mask[29]} {m_wb_mask[30]} {m_wb_mask[31]} {m_wb_mask[32]} {m_wb_mask[33]}}
+  935 {{m_wb_data[356]} {m_wb_data[357]} {m_wb_data[358]} {m_wb_data[359]} {m_wb_data[360]} {m_wb_data[361]} {m_wb_data[362]} {m_wb_data[363]} {m_wb_data[364]} {m_wb_data[365]} {m_wb_data[366]} {m_wb_data[367]} {m_wb_data[368]} {m_wb_data[369]} {m_wb_data[370]} {m_wb_data[371]} {m_wb_data[372]} {m_wb_data[373]} {m_wb_data[374]} {m_wb_data[375]} {m_wb_data[376]} {m_wb_data[377]} {m_wb_data[378]} {m_wb_data[379]} {m_wb_data[380]} {m_wb_data[381]} {m_wb_data[382]} {m_wb_data[383]} {m_wb_data[384]} {m_wb_data[385]} {m_wb_data[386]} {m_wb_data[387]} {m_wb_data[388]} {m_wb_data[389]} {m_wb_data[390]} {m_wb_data[391]} {m_wb_data[392]} {m_wb_data[393]} {m_wb_data[394]} {m_wb_data[395]} {m_wb_data[488]} {m_wb_data[490]} {m_wb_data[491]} {m_wb_data[493]} {m_wb_data[494]} {m_wb_data[495]}}
   957 {{m_wb_line[0]} {m_wb_line[1]} {m_wb_line[2]} {m_wb_line[3]} {m_wb_line[4]} {m_wb_line[5]} {m_wb_line[6]} {m_wb_line[7]} {m_wb_line[8]} {m_wb_line[9]} {m_wb_line[10]} {m_wb_line[11]} {m_wb_line[12]} {m_wb_line[13]} {m_wb_line[14]} {m_wb_line[15]} {m_wb_line[16]} {m_wb_line[17]} {m_wb_line[18]} {m_wb_line[19]} {m_wb_line[20]} {m_wb_line[21]} {m_wb_line[22]} {m_wb_line[23]} {m_wb_line[24]} {m_wb_line[25]} {m_wb_line[26]} {m_wb_line[27]} {m_wb_line[28]} {m_wb_line[29]} {m_wb_line[40]} {m_wb_line[41]}}
-  959 {{m_wb_data[0]} {m_wb_data[1]} {m_wb_data[2]} {m_wb_data[3]} {m_wb_data[4]} {m_wb_data[5]} {m_wb_data[6]} {m_wb_data[7]} {m_wb_data[8]} {m_wb_data[9]} {m_wb_data[10]} {m_wb_data[11]} {m_wb_data[12]} {m_wb_data[13]} {m_wb_data[14]} {m_wb_data[15]} {m_wb_data[16]} {m_wb_data[17]} {m_wb_data[18]} {m_wb_data[19]} {m_wb_data[20]} {m_wb_data[21]} {m_wb_data[22]} {m_wb_data[23]} {m_wb_data[24]} {m_wb_data[25]} {m_wb_data[26]} {m_wb_data[27]} {m_wb_data[28]} {m_wb_data[29]} {m_wb_data[30]} {m_wb_data[31]} {m_wb_data[32]} {m_wb_data[33]} {m_wb_data[34]} {m_wb_data[35]} {m_wb_data[36]} {m_wb_data[37]} {m_wb_data[38]} {m_wb_data[39]} {m_wb_data[40]} {m_wb_data[41]} {m_wb_data[42]} {m_wb_data[43]} {m_wb_data[44]} {m_wb_data[45]} {m_wb_data[46]} {m_wb_data[47]} {m_wb_data[48]} {m_wb_data[49]} {m_wb_data[50]} {m_wb_data[51]} {m_wb_data[52]} {m_wb_data[53]} {m_wb_data[54]} {m_wb_data[55]} {m_wb_data[56]} {m_wb_data[57]} {m_wb_data[58]} {m_wb_data[59]} {m_wb_data[60]} {m_wb_data[61]} {m_wb_data[62]} {m_wb_data[63]} {m_wb_data[64]} {m_wb_data[65]} {m_wb_data[66]} {m_wb_data[67]} {m_wb_data[68]} {m_wb_data[69]} {m_wb_data[70]} {m_wb_data[71]} {m_wb_data[72]} {m_wb_data[73]} {m_wb_data[74]} {m_wb_data[75]} {m_wb_data[76]} {m_wb_data[77]} {m_wb_data[78]} {m_wb_data[79]} {m_wb_data[80]} {m_wb_data[81]} {m_wb_data[82]} {m_wb_data[83]} {m_wb_data[84]} {m_wb_data[85]} {m_wb_data[86]} {m_wb_data[87]} {m_wb_data[88]} {m_wb_data[89]} {m_wb_data[90]} {m_wb_data[91]} {m_wb_data[92]} {m_wb_data[93]} {m_wb_data[94]} {m_wb_data[95]} {m_wb_data[96]} {m_wb_data[97]} {m_wb_data[98]} {m_wb_data[99]} {m_wb_data[100]} {m_wb_data[101]} {m_wb_data[102]} {m_wb_data[103]} {m_wb_data[104]} {m_wb_data[105]} {m_wb_data[106]} {m_wb_data[107]} {m_wb_data[108]} {m_wb_data[109]} {m_wb_data[110]} {m_wb_data[111]} {m_wb_data[112]} {m_wb_data[113]} {m_wb_data[114]} {m_wb_data[115]} {m_wb_data[116]} {m_wb_data[117]} {m_wb_data[118]} {m_wb_data[119]} {m_wb_data[120]} {m_wb_data[121]} {m_wb_data[122]} {m_wb_data[123]} {m_wb_data[124]} {m_wb_data[125]} {m_wb_data[126]} {m_wb_data[127]} {m_wb_data[128]} {m_wb_data[129]} {m_wb_data[130]} {m_wb_data[131]} {m_wb_data[132]} {m_wb_data[133]} {m_wb_data[134]} {m_wb_data[135]} {m_wb_data[136]} {m_wb_data[137]} {m_wb_data[138]} {m_wb_data[139]} {m_wb_data[140]} {m_wb_data[141]} {m_wb_data[142]} {m_wb_data[143]} {m_wb_data[144]} {m_wb_data[145]} {m_wb_data[146]} {m_wb_data[147]} {m_wb_data[148]} {m_wb_data[149]} {m_wb_data[150]} {m_wb_data[151]} {m_wb_data[152]} {m_wb_data[153]} {m_wb_data[154]} {m_wb_data[155]} {m_wb_data[156]} {m_wb_data[157]} {m_wb_data[158]} {m_wb_data[159]} {m_wb_data[160]} {m_wb_data[161]} {m_wb_data[162]} {m_wb_data[163]} {m_wb_data[164]} {m_wb_data[165]} {m_wb_data[166]} {m_wb_data[167]} {m_wb_data[168]} {m_wb_data[169]} {m_wb_data[170]} {m_wb_data[171]} {m_wb_data[172]} {m_wb_data[173]} {m_wb_data[174]} {m_wb_data[175]} {m_wb_data[176]} {m_wb_data[177]} {m_wb_data[178]} {m_wb_data[179]} {m_wb_data[180]} {m_wb_data[181]} {m_wb_data[182]} {m_wb_data[183]} {m_wb_data[184]} {m_wb_data[185]} {m_wb_data[186]} {m_wb_data[187]} {m_wb_data[188]} {m_wb_data[189]} {m_wb_data[190]} {m_wb_data[191]} {m_wb_data[192]} {m_wb_data[193]} {m_wb_data[194]} {m_wb_data[195]} {m_wb_data[196]} {m_wb_data[197]} {m_wb_data[198]} {m_wb_data[199]} {m_wb_data[200]} {m_wb_data[201]} {m_wb_data[202]} {m_wb_data[203]} {m_wb_data[204]} {m_wb_data[205]} {m_wb_data[206]} {m_wb_data[207]} {m_wb_data[208]} {m_wb_data[209]} {m_wb_data[210]} {m_wb_data[211]} {m_wb_data[212]} {m_wb_data[213]} {m_wb_data[214]} {m_wb_data[215]} {m_wb_data[216]} {m_wb_data[217]} {m_wb_data[218]} {m_wb_data[219]} {m_wb_data[220]} {m_wb_data[221]} {m_wb_data[222]} {m_wb_data[223]} {m_wb_data[224]} {m_wb_data[225]} {m_wb_data[226]} {m_wb_data[227]} {m_wb_data[228]} {m_wb_data[229]} {m_wb_data[230]} {m_wb_data[231]} {m_wb_data[232]} {m_wb_data[233]} {m_wb_data[234]} {m_wb_data[235]} {m_wb_data[236]} {m_wb_data[237]} {m_wb_data[238]} {m_wb_data[239]} {m_wb_data[240]} {m_wb_data[241]} {m_wb_data[242]} {m_wb_data[243]} {m_wb_data[244]} {m_wb_data[245]} {m_wb_home[0]} {m_wb_home[1]} {m_wb_home[2]} {m_wb_home[3]} {m_wb_mask[34]} {m_wb_mask[46]} {m_wb_mask[47]} {m_wb_mask[48]} {m_wb_mask[49]} {m_wb_mask[51]} {m_wb_mask[52]} {m_wb_mask[53]} {m_wb_mask[54]} {m_wb_mask[55]} {m_wb_mask[56]} {m_wb_mask[57]} {m_wb_mask[58]} {m_wb_mask[59]} {m_wb_mask[60]} {m_wb_mask[61]} {m_wb_mask[62]} {m_wb_mask[63]} m_wb_poison}
-  960 {{m_wb_mask[35]} {m_wb_mask[36]} {m_wb_mask[37]} {m_wb_mask[38]} {m_wb_mask[39]} {m_wb_mask[40]} {m_wb_mask[41]} {m_wb_mask[42]} {m_wb_mask[43]} {m_wb_mask[44]} {m_wb_mask[45]} {m_wb_mask[50]}}
-  969 {{m_wb_line[39]}}
-  970 {{m_wb_line[38]}}
+  959 {{m_wb_data[0]} {m_wb_data[1]} {m_wb_data[2]} {m_wb_data[3]} {m_wb_data[4]} {m_wb_data[5]} {m_wb_data[6]} {m_wb_data[7]} {m_wb_data[8]} {m_wb_data[9]} {m_wb_data[10]} {m_wb_data[11]} {m_wb_data[12]} {m_wb_data[13]} {m_wb_data[14]} {m_wb_data[15]} {m_wb_data[16]} {m_wb_data[17]} {m_wb_data[18]} {m_wb_data[19]} {m_wb_data[20]} {m_wb_data[21]} {m_wb_data[22]} {m_wb_data[23]} {m_wb_data[24]} {m_wb_data[25]} {m_wb_data[26]} {m_wb_data[27]} {m_wb_data[28]} {m_wb_data[29]} {m_wb_data[30]} {m_wb_data[31]} {m_wb_data[32]} {m_wb_data[33]} {m_wb_data[34]} {m_wb_data[35]} {m_wb_data[36]} {m_wb_data[37]} {m_wb_data[38]} {m_wb_data[39]} {m_wb_data[40]} {m_wb_data[41]} {m_wb_data[42]} {m_wb_data[43]} {m_wb_data[44]} {m_wb_data[45]} {m_wb_data[46]} {m_wb_data[47]} {m_wb_data[48]} {m_wb_data[49]} {m_wb_data[50]} {m_wb_data[51]} {m_wb_data[52]} {m_wb_data[53]} {m_wb_data[54]} {m_wb_data[55]} {m_wb_data[56]} {m_wb_data[57]} {m_wb_data[58]} {m_wb_data[59]} {m_wb_data[60]} {m_wb_data[61]} {m_wb_data[62]} {m_wb_data[63]} {m_wb_data[64]} {m_wb_data[65]} {m_wb_data[66]} {m_wb_data[67]} {m_wb_data[68]} {m_wb_data[69]} {m_wb_data[70]} {m_wb_data[71]} {m_wb_data[72]} {m_wb_data[73]} {m_wb_data[74]} {m_wb_data[75]} {m_wb_data[76]} {m_wb_data[77]} {m_wb_data[78]} {m_wb_data[79]} {m_wb_data[80]} {m_wb_data[81]} {m_wb_data[82]} {m_wb_data[83]} {m_wb_data[84]} {m_wb_data[85]} {m_wb_data[86]} {m_wb_data[87]} {m_wb_data[88]} {m_wb_data[89]} {m_wb_data[90]} {m_wb_data[91]} {m_wb_data[92]} {m_wb_data[93]} {m_wb_data[94]} {m_wb_data[95]} {m_wb_data[96]} {m_wb_data[97]} {m_wb_data[98]} {m_wb_data[99]} {m_wb_data[100]} {m_wb_data[101]} {m_wb_data[102]} {m_wb_data[103]} {m_wb_data[104]} {m_wb_data[105]} {m_wb_data[106]} {m_wb_data[107]} {m_wb_data[108]} {m_wb_data[109]} {m_wb_data[110]} {m_wb_data[111]} {m_wb_data[112]} {m_wb_data[113]} {m_wb_data[114]} {m_wb_data[115]} {m_wb_data[116]} {m_wb_data[117]} {m_wb_data[118]} {m_wb_data[119]} {m_wb_data[120]} {m_wb_data[121]} {m_wb_data[122]} {m_wb_data[123]} {m_wb_data[124]} {m_wb_data[125]} {m_wb_data[126]} {m_wb_data[127]} {m_wb_data[128]} {m_wb_data[129]} {m_wb_data[130]} {m_wb_data[131]} {m_wb_data[132]} {m_wb_data[133]} {m_wb_data[134]} {m_wb_data[135]} {m_wb_data[136]} {m_wb_data[137]} {m_wb_data[138]} {m_wb_data[139]} {m_wb_data[140]} {m_wb_data[141]} {m_wb_data[142]} {m_wb_data[143]} {m_wb_data[144]} {m_wb_data[145]} {m_wb_data[146]} {m_wb_data[147]} {m_wb_data[148]} {m_wb_data[149]} {m_wb_data[150]} {m_wb_data[151]} {m_wb_data[152]} {m_wb_data[153]} {m_wb_data[154]} {m_wb_data[155]} {m_wb_data[156]} {m_wb_data[157]} {m_wb_data[158]} {m_wb_data[159]} {m_wb_data[160]} {m_wb_data[161]} {m_wb_data[162]} {m_wb_data[163]} {m_wb_data[164]} {m_wb_data[165]} {m_wb_data[166]} {m_wb_data[167]} {m_wb_data[168]} {m_wb_data[169]} {m_wb_data[170]} {m_wb_data[171]} {m_wb_data[172]} {m_wb_data[173]} {m_wb_data[174]} {m_wb_data[175]} {m_wb_data[176]} {m_wb_data[177]} {m_wb_data[178]} {m_wb_data[179]} {m_wb_data[180]} {m_wb_data[181]} {m_wb_data[182]} {m_wb_data[183]} {m_wb_data[184]} {m_wb_data[185]} {m_wb_data[186]} {m_wb_data[187]} {m_wb_data[188]} {m_wb_data[189]} {m_wb_data[190]} {m_wb_data[191]} {m_wb_data[192]} {m_wb_data[193]} {m_wb_data[194]} {m_wb_data[195]} {m_wb_data[196]} {m_wb_data[197]} {m_wb_data[198]} {m_wb_data[199]} {m_wb_data[200]} {m_wb_data[201]} {m_wb_data[202]} {m_wb_data[203]} {m_wb_data[204]} {m_wb_data[205]} {m_wb_data[206]} {m_wb_data[207]} {m_wb_data[208]} {m_wb_data[209]} {m_wb_data[210]} {m_wb_data[211]} {m_wb_data[212]} {m_wb_data[213]} {m_wb_data[214]} {m_wb_data[215]} {m_wb_data[216]} {m_wb_data[217]} {m_wb_data[218]} {m_wb_data[219]} {m_wb_data[220]} {m_wb_data[221]} {m_wb_data[222]} {m_wb_data[223]} {m_wb_data[224]} {m_wb_data[225]} {m_wb_data[226]} {m_wb_data[227]} {m_wb_data[228]} {m_wb_data[229]} {m_wb_data[230]} {m_wb_data[231]} {m_wb_data[232]} {m_wb_data[233]} {m_wb_data[234]} {m_wb_data[235]} {m_wb_data[236]} {m_wb_data[237]} {m_wb_data[238]} {m_wb_data[239]} {m_wb_data[240]} {m_wb_data[241]} {m_wb_data[242]} {m_wb_data[243]} {m_wb_data[244]} {m_wb_data[245]} {m_wb_home[0]} {m_wb_home[1]} {m_wb_home[2]} {m_wb_home[3]} {m_wb_mask[34]} {m_wb_mask[35]} {m_wb_mask[36]} {m_wb_mask[37]} {m_wb_mask[38]} {m_wb_mask[39]} {m_wb_mask[40]} {m_wb_mask[41]} {m_wb_mask[42]} {m_wb_mask[43]} {m_wb_mask[44]} {m_wb_mask[45]} {m_wb_mask[46]} {m_wb_mask[47]} {m_wb_mask[48]} {m_wb_mask[49]} {m_wb_mask[50]} {m_wb_mask[51]} {m_wb_mask[52]} {m_wb_mask[53]} {m_wb_mask[54]} {m_wb_mask[55]} {m_wb_mask[56]} {m_wb_mask[57]} {m_wb_mask[58]} {m_wb_mask[59]} {m_wb_mask[60]} {m_wb_mask[61]} {m_wb_mask[62]} {m_wb_mask[63]} m_wb_poison}
+  969 {{m_wb_line[38]} {m_wb_line[39]}}
   993 {{wt_retire_index[2]}}
   1005 {{wt_retire_index[0]}}
-  1013 {s_atomic_done_ready}
-  1028 {{m_wb_index[0]}}
-  1034 {{m_wb_index[2]}}
-  1035 {{m_wb_index[1]}}
-  1036 {{m_wb_index[3]}}
+  1007 {s_atomic_done_ready}
+  1023 {{m_wb_index[1]}}
+  1028 {m_wb_valid}
+  1040 {{m_wb_index[0]}}
   1043 {{wt_retire_index[3]}}
   1046 {{wt_retire_index[1]}}
-  1048 {{wt_bdone_rt_index[0]} {wt_bdone_rt_index[2]}}
+  1048 {{m_wb_index[2]} {wt_bdone_rt_index[0]} {wt_bdone_rt_index[2]}}
   1049 {{wt_bdone_rt_index[1]} {wt_bdone_rt_index[4]}}
-  1060 {{m_wb_opcode[2]}}
-  1062 {{m_wb_rt_index[4]}}
-  1082 {{wt_bdone_rt_index[3]}}
-  1083 {{m_wb_rt_index[2]}}
-  1084 {m_wb_comp}
+  1052 {{m_wb_index[3]}}
+  1061 {{wt_bdone_rt_index[3]}}
+  1083 {{m_wb_opcode[2]}}
   1088 {{wt_bdone_resp[1]}}
-  1090 {{m_wb_rt_index[3]}}
-  1093 {{m_wb_opcode[3]}}
-  1096 {{m_wb_rt_index[1]} {wt_bdone_resp[0]}}
-  1109 {{m_wb_rt_index[0]}}
-  1114 {{m_wb_opcode[1]}}
-  1116 {{m_wb_opcode[0]}}
-  1125 {{m_wreq_attr[0]} {m_wreq_attr[1]} {m_wreq_attr[2]} {m_wreq_home[0]} {m_wreq_home[1]} {m_wreq_home[2]} {m_wreq_home[3]} {m_wreq_line[0]} {m_wreq_line[1]} {m_wreq_line[2]} {m_wreq_line[3]} {m_wreq_line[4]} {m_wreq_line[5]} {m_wreq_line[6]} {m_wreq_line[7]} {m_wreq_line[8]} {m_wreq_line[9]} {m_wreq_line[10]} {m_wreq_line[11]} {m_wreq_line[12]} {m_wreq_line[13]} {m_wreq_line[14]} {m_wreq_line[15]} {m_wreq_line[16]} {m_wreq_line[17]} {m_wreq_line[18]} {m_wreq_line[19]} {m_wreq_line[20]} {m_wreq_line[21]} {m_wreq_line[22]} {m_wreq_line[23]} {m_wreq_line[24]} {m_wreq_line[25]} {m_wreq_line[26]} {m_wreq_line[27]} {m_wreq_line[28]} {m_wreq_line[29]} {m_wreq_line[30]} {m_wreq_line[31]} {m_wreq_line[32]} {m_wreq_line[33]} {m_wreq_line[34]} {m_wreq_line[35]} {m_wreq_line[36]} {m_wreq_line[37]} {m_wreq_line[38]} {m_wreq_line[39]} {m_wreq_line[40]} {m_wreq_line[41]}}
+  1089 {{m_wb_rt_index[4]}}
+  1096 {{wt_bdone_resp[0]}}
+  1102 {{wt_probe_index[0]} {wt_probe_index[1]} {wt_probe_index[2]} {wt_probe_index[3]}}
+  1106 {m_wb_comp {m_wb_rt_index[3]}}
+  1116 {{m_wb_opcode[3]}}
+  1118 {{m_wb_rt_index[0]} {m_wb_rt_index[2]}}
+  1119 {{m_wb_rt_index[1]}}
+  1123 {wt_probe_aged}
+  1125 {{wt_probe_line[40]}}
+  1126 {{wt_probe_line[0]} {wt_probe_line[1]} {wt_probe_line[2]} {wt_probe_line[3]} {wt_probe_line[4]} {wt_probe_line[5]} {wt_probe_line[6]} {wt_probe_line[7]} {wt_probe_line[8]} {wt_probe_line[9]} {wt_probe_line[10]} {wt_probe_line[11]} {wt_probe_line[12]} {wt_probe_line[13]} {wt_probe_line[14]} {wt_probe_line[15]} {wt_probe_line[16]} {wt_probe_line[17]} {wt_probe_line[18]} {wt_probe_line[19]} {wt_probe_line[20]} {wt_probe_line[21]} {wt_probe_line[22]} {wt_probe_line[23]} {wt_probe_line[24]} {wt_probe_line[25]} {wt_probe_line[26]} {wt_probe_line[27]} {wt_probe_line[28]} {wt_probe_line[29]} {wt_probe_line[30]} {wt_probe_line[31]} {wt_probe_line[32]} {wt_probe_line[33]} {wt_probe_line[34]} {wt_probe_line[35]} {wt_probe_line[36]} {wt_probe_line[37]} {wt_probe_line[38]} {wt_probe_line[39]} {wt_probe_line[41]}}
   1127 {{m_ack_home[0]} {m_ack_home[1]} {m_ack_home[2]} {m_ack_home[3]} {m_ack_index[0]} {m_ack_index[1]}}
   1128 {{m_ack_index[2]} {m_ack_index[3]}}
-  1145 {{err_type[0]} {err_type[1]}}
-  1146 {{err_type[3]}}
+  1129 {{m_wreq_attr[2]} {m_wreq_home[3]} {m_wreq_line[41]}}
+  1130 {{m_wreq_attr[0]} {m_wreq_attr[1]} {m_wreq_home[0]} {m_wreq_home[1]} {m_wreq_home[2]} {m_wreq_line[0]} {m_wreq_line[1]} {m_wreq_line[2]} {m_wreq_line[3]} {m_wreq_line[4]} {m_wreq_line[5]} {m_wreq_line[6]} {m_wreq_line[7]} {m_wreq_line[8]} {m_wreq_line[9]} {m_wreq_line[10]} {m_wreq_line[11]} {m_wreq_line[12]} {m_wreq_line[13]} {m_wreq_line[14]} {m_wreq_line[15]} {m_wreq_line[16]} {m_wreq_line[17]} {m_wreq_line[18]} {m_wreq_line[19]} {m_wreq_line[20]} {m_wreq_line[21]} {m_wreq_line[22]} {m_wreq_line[23]} {m_wreq_line[24]} {m_wreq_line[25]} {m_wreq_line[26]} {m_wreq_line[27]} {m_wreq_line[28]} {m_wreq_line[29]} {m_wreq_line[30]} {m_wreq_line[31]} {m_wreq_line[32]} {m_wreq_line[33]} {m_wreq_line[34]} {m_wreq_line[35]} {m_wreq_line[36]} {m_wreq_line[37]} {m_wreq_line[38]} {m_wreq_line[39]} {m_wreq_line[40]}}
+  1136 {{m_wb_opcode[1]} wt_probe_valid}
+  1139 {{m_wb_opcode[0]}}
   1148 {{err_id[0]} {err_id[1]} {err_id[2]} {err_id[3]} {err_id[4]} {err_id[5]} {err_tag[0]} {err_tag[1]} {err_tag[2]} {err_tag[3]} {err_tag[4]} {err_tag[5]} {err_tag[6]} {err_tag[7]} {err_tag[8]} {err_tag[9]} {err_tag[10]} {err_tag[11]} {err_tag[12]} {err_tag[13]} {err_tag[14]} {err_tag[15]}}
   1150 {{err_counts[0]} {err_counts[1]} {err_counts[2]} {err_counts[3]} {err_counts[4]} {err_counts[5]} {err_counts[6]} {err_counts[7]} {err_counts[8]} {err_counts[9]} {err_counts[10]} {err_counts[11]} {err_counts[17]} {err_counts[18]} {err_counts[19]} {err_counts[20]} {err_counts[21]} {err_counts[22]} {err_counts[23]} {err_counts[29]} {err_counts[35]} {err_counts[41]} {err_counts[47]} {err_counts[48]} {err_counts[49]} {err_counts[50]} {err_counts[51]} {err_counts[52]} {err_counts[53]} {m_wreq_opcode[1]} {m_wreq_opcode[2]} {m_wreq_opcode[3]}}
   1151 {{err_type[2]}}
-  1153 {{err_counts[16]}}
-  1158 {m_wreq_allow_retry {m_wreq_opcode[0]}}
+  1152 {{m_wreq_opcode[0]}}
+  1158 {m_wreq_allow_retry}
   1159 {{err_counts[59]}}
   1160 {{err_line[0]} {err_line[1]} {err_line[2]} {err_line[3]} {err_line[4]} {err_line[5]} {err_line[6]} {err_line[7]} {err_line[8]} {err_line[9]} {err_line[10]} {err_line[11]} {err_line[12]} {err_line[13]} {err_line[14]} {err_line[15]} {err_line[16]} {err_line[17]} {err_line[18]} {err_line[19]} {err_line[20]} {err_line[21]} {err_line[22]} {err_line[23]} {err_line[24]} {err_line[25]} {err_line[26]} {err_line[27]} {err_line[28]} {err_line[29]} {err_line[30]} {err_line[31]} {err_line[32]} {err_line[33]} {err_line[34]} {err_line[35]} {err_line[36]} {err_line[37]} {err_line[38]} {err_line[39]} {err_line[40]} {err_line[41]}}
-  1161 {{err_counts[28]}}
-  1168 {{err_counts[58]}}
-  1173 {{err_counts[33]} {wt_bdone_bidx[2]}}
-  1174 {{wt_bdone_bidx[3]}}
-  1175 {{err_counts[45]}}
+  1163 {{err_counts[16]}}
+  1166 {{err_counts[15]} {err_counts[40]}}
+  1170 {{err_counts[58]}}
+  1171 {{wt_bdone_bidx[3]}}
   1176 {{err_counts[46]}}
-  1177 {{err_counts[34]}}
+  1177 {{err_counts[27]} {err_counts[28]} {err_counts[39]}}
+  1178 {{err_type[0]} {err_type[1]} {err_type[3]} {wt_bdone_bidx[2]}}
   1179 {{wt_commit_index[0]}}
-  1181 {{err_counts[27]} {wt_bdone_bidx[1]}}
-  1199 {{wt_bdone_bidx[0]}}
-  1201 {{err_counts[54]} {wt_commit_index[2]}}
-  1204 {{err_counts[26]}}
-  1212 {{m_wreq_index[3]}}
-  1215 {{err_counts[14]}}
-  1216 {{err_counts[39]} {err_counts[57]}}
-  1217 {{err_counts[40]}}
+  1182 {{wt_bdone_bidx[0]}}
+  1186 {{err_counts[34]} {wt_bdone_bidx[1]}}
+  1198 {{err_counts[44]} {err_counts[54]}}
+  1200 {{err_counts[57]}}
+  1201 {{wt_commit_index[2]}}
+  1212 {{err_counts[33]}}
+  1214 {{err_counts[38]}}
+  1218 {{err_counts[14]}}
   1219 {{wt_commit_index[3]}}
+  1221 {{err_counts[26]}}
+  1223 {{err_counts[45]}}
+  1224 {{err_counts[32]}}
   1225 {{wt_commit_index[1]}}
-  1228 {{err_counts[38]} err_valid}
-  1233 {{err_counts[32]}}
-  1234 {{err_counts[15]}}
-  1235 {{err_counts[30]}}
-  1241 {{m_wreq_index[2]}}
-  1242 {{m_wreq_index[1]}}
-  1243 {{err_counts[44]} {m_wreq_index[0]}}
-  1245 {{err_counts[36]}}
-  1246 {{err_counts[24]}}
-  1250 {{err_counts[42]}}
-  1260 {{err_counts[12]} {err_counts[31]}}
-  1261 {{err_counts[56]}}
-  1265 {{err_counts[43]}}
+  1227 {{err_counts[42]}}
+  1230 {{err_counts[24]}}
+  1232 {{err_counts[12]}}
+  1233 {{m_wreq_index[3]}}
+  1242 {{err_counts[30]} {m_wreq_index[0]}}
+  1243 {err_valid}
+  1245 {{err_counts[36]} {m_wreq_index[1]}}
+  1249 {{err_counts[43]}}
+  1254 {{err_counts[56]}}
+  1257 {{m_wreq_index[2]}}
+  1262 {{err_counts[31]}}
+  1263 {{err_counts[55]}}
+  1264 {{err_counts[37]}}
   1267 {{err_counts[25]}}
   1269 {{wt_line_flat[594]}}
-  1270 {{wt_line_flat[552]} {wt_line_flat[607]}}
-  1271 {{err_counts[55]} {wt_line_flat[565]} {wt_line_flat[585]} {wt_line_flat[627]} {wt_line_flat[636]}}
-  1272 {{wt_line_flat[426]} {wt_line_flat[439]} {wt_line_flat[510]} {wt_line_flat[649]}}
-  1273 {{wt_line_flat[216]} {wt_line_flat[342]} {wt_line_flat[384]} {wt_line_flat[459]} {wt_line_flat[468]} {wt_line_flat[523]} {wt_line_flat[669]}}
-  1274 {{wt_line_flat[229]} {wt_line_flat[249]} {wt_line_flat[355]} {wt_line_flat[397]} {wt_line_flat[481]} {wt_line_flat[501]} {wt_line_flat[543]}}
-  1275 {{wt_line_flat[90]} {wt_line_flat[375]} {wt_line_flat[417]}}
+  1270 {{wt_line_flat[552]} {wt_line_flat[565]} {wt_line_flat[607]}}
+  1271 {{wt_line_flat[426]} {wt_line_flat[585]} {wt_line_flat[627]} {wt_line_flat[636]}}
+  1272 {{wt_line_flat[216]} {wt_line_flat[439]} {wt_line_flat[510]} {wt_line_flat[649]}}
+  1273 {{wt_line_flat[342]} {wt_line_flat[384]} {wt_line_flat[459]} {wt_line_flat[468]} {wt_line_flat[481]} {wt_line_flat[523]} {wt_line_flat[669]}}
+  1274 {{wt_line_flat[229]} {wt_line_flat[249]} {wt_line_flat[355]} {wt_line_flat[397]} {wt_line_flat[417]} {wt_line_flat[501]} {wt_line_flat[543]}}
+  1275 {{wt_line_flat[90]} {wt_line_flat[375]}}
   1276 {{wt_line_flat[103]}}
   1277 {{wt_line_flat[123]} {wt_line_flat[132]}}
-  1278 {{wt_line_flat[145]}}
-  1279 {{wt_line_flat[6]} {wt_line_flat[165]}}
-  1280 {{wt_line_flat[19]} {wt_line_flat[39]}}
+  1278 {{wt_line_flat[6]} {wt_line_flat[145]}}
+  1279 {{wt_line_flat[19]} {wt_line_flat[165]}}
+  1280 {{wt_line_flat[39]}}
   1287 {{wt_line_flat[553]} {wt_line_flat[595]}}
   1288 {{wt_line_flat[566]} {wt_line_flat[608]}}
-  1289 {{wt_line_flat[427]} {wt_line_flat[581]} {wt_line_flat[623]} {wt_line_flat[637]}}
-  1290 {{wt_line_flat[440]} {wt_line_flat[469]} {wt_line_flat[511]} {wt_line_flat[582]} {wt_line_flat[624]} {wt_line_flat[650]}}
-  1291 {{wt_line_flat[217]} {wt_line_flat[230]} {wt_line_flat[343]} {wt_line_flat[385]} {wt_line_flat[455]} {wt_line_flat[482]} {wt_line_flat[524]} {wt_line_flat[665]} {wt_line_flat[666]}}
-  1292 {{wt_line_flat[245]} {wt_line_flat[356]} {wt_line_flat[398]} {wt_line_flat[413]} {wt_line_flat[456]} {wt_line_flat[497]} {wt_line_flat[539]}}
-  1293 {{wt_holdable[0]} {wt_line_flat[91]} {wt_line_flat[246]} {wt_line_flat[371]} {wt_line_flat[414]} {wt_line_flat[498]} {wt_line_flat[540]}}
-  1294 {{wt_line_flat[104]} {wt_line_flat[372]}}
-  1295 {{wt_line_flat[119]} {wt_line_flat[133]} {wt_line_flat[558]} {wt_line_flat[600]}}
-  1296 {{wt_line_flat[7]} {wt_line_flat[120]} {wt_line_flat[146]} {wt_line_flat[563]} {wt_line_flat[580]} {wt_line_flat[602]} {wt_line_flat[605]} {wt_line_flat[622]} {wt_line_flat[629]}}
-  1297 {{wt_line_flat[20]} {wt_line_flat[161]} {wt_line_flat[162]} {wt_line_flat[432]} {wt_line_flat[547]} {wt_line_flat[560]} {wt_line_flat[573]} {wt_line_flat[575]} {wt_line_flat[576]} {wt_line_flat[587]} {wt_line_flat[589]} {wt_line_flat[591]} {wt_line_flat[613]} {wt_line_flat[615]} {wt_line_flat[617]} {wt_line_flat[618]} {wt_line_flat[642]}}
-  1298 {{wt_line_flat[35]} {wt_line_flat[434]} {wt_line_flat[437]} {wt_line_flat[454]} {wt_line_flat[461]} {wt_line_flat[474]} {wt_line_flat[516]} {wt_line_flat[549]} {wt_line_flat[559]} {wt_line_flat[569]} {wt_line_flat[570]} {wt_line_flat[571]} {wt_line_flat[577]} {wt_line_flat[601]} {wt_line_flat[606]} {wt_line_flat[611]} {wt_line_flat[612]} {wt_line_flat[616]} {wt_line_flat[619]} {wt_line_flat[644]} {wt_line_flat[647]} {wt_line_flat[664]} {wt_line_flat[671]}}
-  1299 {{err_counts[13]} {wt_line_flat[36]} {wt_line_flat[222]} {wt_line_flat[227]} {wt_line_flat[244]} {wt_line_flat[348]} {wt_line_flat[390]} {wt_line_flat[395]} {wt_line_flat[412]} {wt_line_flat[421]} {wt_line_flat[423]} {wt_line_flat[445]} {wt_line_flat[447]} {wt_line_flat[449]} {wt_line_flat[450]} {wt_line_flat[479]} {wt_line_flat[496]} {wt_line_flat[518]} {wt_line_flat[521]} {wt_line_flat[538]} {wt_line_flat[545]} {wt_line_flat[564]} {wt_line_flat[574]} {wt_line_flat[584]} {wt_line_flat[586]} {wt_line_flat[626]} {wt_line_flat[628]} {wt_line_flat[631]} {wt_line_flat[633]} {wt_line_flat[653]} {wt_line_flat[655]} {wt_line_flat[657]} {wt_line_flat[659]} {wt_line_flat[660]}}
-  1300 {{wt_line_flat[211]} {wt_line_flat[224]} {wt_line_flat[237]} {wt_line_flat[239]} {wt_line_flat[251]} {wt_line_flat[350]} {wt_line_flat[353]} {wt_line_flat[370]} {wt_line_flat[377]} {wt_line_flat[379]} {wt_line_flat[392]} {wt_line_flat[405]} {wt_line_flat[419]} {wt_line_flat[433]} {wt_line_flat[438]} {wt_line_flat[443]} {wt_line_flat[444]} {wt_line_flat[448]} {wt_line_flat[451]} {wt_line_flat[463]} {wt_line_flat[476]} {wt_line_flat[489]} {wt_line_flat[491]} {wt_line_flat[492]} {wt_line_flat[503]} {wt_line_flat[505]} {wt_line_flat[507]} {wt_line_flat[527]} {wt_line_flat[529]} {wt_line_flat[531]} {wt_line_flat[533]} {wt_line_flat[534]} {wt_line_flat[643]} {wt_line_flat[648]} {wt_line_flat[654]} {wt_line_flat[658]} {wt_line_flat[661]}}
-  1301 {{wt_line_flat[96]} {wt_line_flat[213]} {wt_line_flat[223]} {wt_line_flat[233]} {wt_line_flat[234]} {wt_line_flat[235]} {wt_line_flat[240]} {wt_line_flat[241]} {wt_line_flat[337]} {wt_line_flat[339]} {wt_line_flat[359]} {wt_line_flat[361]} {wt_line_flat[363]} {wt_line_flat[365]} {wt_line_flat[366]} {wt_line_flat[381]} {wt_line_flat[401]} {wt_line_flat[402]} {wt_line_flat[403]} {wt_line_flat[407]} {wt_line_flat[408]} {wt_line_flat[409]} {wt_line_flat[458]} {wt_line_flat[460]} {wt_line_flat[465]} {wt_line_flat[475]} {wt_line_flat[485]} {wt_line_flat[486]} {wt_line_flat[487]} {wt_line_flat[493]} {wt_line_flat[517]} {wt_line_flat[522]} {wt_line_flat[528]} {wt_line_flat[532]} {wt_line_flat[535]} {wt_line_flat[668]} {wt_line_flat[670]}}
-  1302 {{wt_line_flat[98]} {wt_line_flat[101]} {wt_line_flat[118]} {wt_line_flat[125]} {wt_line_flat[228]} {wt_line_flat[238]} {wt_line_flat[248]} {wt_line_flat[250]} {wt_line_flat[349]} {wt_line_flat[354]} {wt_line_flat[360]} {wt_line_flat[364]} {wt_line_flat[367]} {wt_line_flat[391]} {wt_line_flat[396]} {wt_line_flat[406]} {wt_line_flat[416]} {wt_line_flat[418]} {wt_line_flat[480]} {wt_line_flat[490]} {wt_line_flat[500]} {wt_line_flat[502]} {wt_line_flat[542]} {wt_line_flat[544]}}
-  1303 {{wt_line_flat[85]} {wt_line_flat[87]} {wt_line_flat[107]} {wt_line_flat[109]} {wt_line_flat[111]} {wt_line_flat[113]} {wt_line_flat[114]} {wt_line_flat[138]} {wt_line_flat[374]} {wt_line_flat[376]}}
-  1304 {{err_counts[37]} {wt_line_flat[12]} {wt_line_flat[97]} {wt_line_flat[102]} {wt_line_flat[108]} {wt_line_flat[112]} {wt_line_flat[115]} {wt_line_flat[124]} {wt_line_flat[140]} {wt_line_flat[143]} {wt_line_flat[153]} {wt_line_flat[160]} {wt_line_flat[167]}}
-  1305 {{wt_line_flat[14]} {wt_line_flat[17]} {wt_line_flat[34]} {wt_line_flat[41]} {wt_line_flat[122]} {wt_line_flat[127]} {wt_line_flat[129]} {wt_line_flat[149]} {wt_line_flat[151]} {wt_line_flat[155]} {wt_line_flat[156]} {wt_line_flat[258]} {wt_line_flat[271]}}
-  1306 {{wt_line_flat[1]} {wt_line_flat[27]} {wt_line_flat[29]} {wt_line_flat[30]} {wt_line_flat[139]} {wt_line_flat[144]} {wt_line_flat[150]} {wt_line_flat[154]} {wt_line_flat[157]} {wt_line_flat[291]} {wt_line_flat[300]}}
-  1307 {{wt_line_flat[3]} {wt_line_flat[13]} {wt_line_flat[18]} {wt_line_flat[23]} {wt_line_flat[24]} {wt_line_flat[25]} {wt_line_flat[28]} {wt_line_flat[31]} {wt_line_flat[164]} {wt_line_flat[166]} {wt_line_flat[313]}}
-  1308 {{wt_line_flat[38]} {wt_line_flat[40]} {wt_line_flat[48]} {wt_line_flat[174]} {wt_line_flat[187]} {wt_line_flat[333]}}
-  1309 {{wt_line_flat[61]} {wt_line_flat[207]}}
-  1310 {{wt_line_flat[81]} {wt_line_flat[596]}}
+  1289 {{wt_line_flat[427]} {wt_line_flat[581]} {wt_line_flat[623]} {wt_line_flat[624]} {wt_line_flat[637]}}
+  1290 {{wt_line_flat[217]} {wt_line_flat[440]} {wt_line_flat[469]} {wt_line_flat[511]} {wt_line_flat[582]} {wt_line_flat[650]} {wt_line_flat[665]}}
+  1291 {{wt_line_flat[230]} {wt_line_flat[343]} {wt_line_flat[385]} {wt_line_flat[398]} {wt_line_flat[455]} {wt_line_flat[456]} {wt_line_flat[482]} {wt_line_flat[524]} {wt_line_flat[666]}}
+  1292 {{wt_line_flat[245]} {wt_line_flat[356]} {wt_line_flat[371]} {wt_line_flat[413]} {wt_line_flat[497]} {wt_line_flat[539]} {wt_line_flat[540]}}
+  1293 {{wt_line_flat[91]} {wt_line_flat[246]} {wt_line_flat[372]} {wt_line_flat[414]} {wt_line_flat[498]}}
+  1294 {{wt_holdable[0]} {wt_line_flat[104]}}
+  1295 {{wt_line_flat[119]} {wt_line_flat[120]} {wt_line_flat[133]} {wt_line_flat[558]} {wt_line_flat[600]}}
+  1296 {{wt_line_flat[7]} {wt_line_flat[146]} {wt_line_flat[161]} {wt_line_flat[560]} {wt_line_flat[563]} {wt_line_flat[580]} {wt_line_flat[587]} {wt_line_flat[589]} {wt_line_flat[602]} {wt_line_flat[605]} {wt_line_flat[615]} {wt_line_flat[622]} {wt_line_flat[629]}}
+  1297 {{err_counts[13]} {wt_line_flat[20]} {wt_line_flat[162]} {wt_line_flat[432]} {wt_line_flat[547]} {wt_line_flat[573]} {wt_line_flat[575]} {wt_line_flat[576]} {wt_line_flat[591]} {wt_line_flat[611]} {wt_line_flat[613]} {wt_line_flat[617]} {wt_line_flat[618]} {wt_line_flat[642]}}
+  1298 {{wt_line_flat[35]} {wt_line_flat[390]} {wt_line_flat[434]} {wt_line_flat[437]} {wt_line_flat[454]} {wt_line_flat[461]} {wt_line_flat[474]} {wt_line_flat[516]} {wt_line_flat[538]} {wt_line_flat[549]} {wt_line_flat[559]} {wt_line_flat[564]} {wt_line_flat[569]} {wt_line_flat[570]} {wt_line_flat[571]} {wt_line_flat[574]} {wt_line_flat[577]} {wt_line_flat[601]} {wt_line_flat[606]} {wt_line_flat[612]} {wt_line_flat[616]} {wt_line_flat[619]} {wt_line_flat[628]} {wt_line_flat[631]} {wt_line_flat[644]} {wt_line_flat[647]} {wt_line_flat[657]} {wt_line_flat[664]} {wt_line_flat[671]}}
+  1299 {{wt_line_flat[36]} {wt_line_flat[222]} {wt_line_flat[227]} {wt_line_flat[244]} {wt_line_flat[348]} {wt_line_flat[395]} {wt_line_flat[412]} {wt_line_flat[419]} {wt_line_flat[421]} {wt_line_flat[423]} {wt_line_flat[443]} {wt_line_flat[445]} {wt_line_flat[447]} {wt_line_flat[449]} {wt_line_flat[450]} {wt_line_flat[476]} {wt_line_flat[479]} {wt_line_flat[496]} {wt_line_flat[503]} {wt_line_flat[518]} {wt_line_flat[521]} {wt_line_flat[531]} {wt_line_flat[545]} {wt_line_flat[584]} {wt_line_flat[586]} {wt_line_flat[626]} {wt_line_flat[633]} {wt_line_flat[653]} {wt_line_flat[654]} {wt_line_flat[655]} {wt_line_flat[659]} {wt_line_flat[660]} {wt_line_flat[661]}}
+  1300 {{wt_line_flat[211]} {wt_line_flat[224]} {wt_line_flat[237]} {wt_line_flat[239]} {wt_line_flat[240]} {wt_line_flat[251]} {wt_line_flat[337]} {wt_line_flat[350]} {wt_line_flat[353]} {wt_line_flat[363]} {wt_line_flat[370]} {wt_line_flat[377]} {wt_line_flat[379]} {wt_line_flat[392]} {wt_line_flat[405]} {wt_line_flat[407]} {wt_line_flat[408]} {wt_line_flat[433]} {wt_line_flat[438]} {wt_line_flat[444]} {wt_line_flat[448]} {wt_line_flat[451]} {wt_line_flat[463]} {wt_line_flat[465]} {wt_line_flat[487]} {wt_line_flat[489]} {wt_line_flat[491]} {wt_line_flat[492]} {wt_line_flat[505]} {wt_line_flat[507]} {wt_line_flat[527]} {wt_line_flat[529]} {wt_line_flat[533]} {wt_line_flat[534]} {wt_line_flat[643]} {wt_line_flat[648]} {wt_line_flat[658]} {wt_line_flat[668]} {wt_line_flat[670]}}
+  1301 {{wt_line_flat[96]} {wt_line_flat[213]} {wt_line_flat[223]} {wt_line_flat[228]} {wt_line_flat[233]} {wt_line_flat[234]} {wt_line_flat[235]} {wt_line_flat[238]} {wt_line_flat[241]} {wt_line_flat[339]} {wt_line_flat[359]} {wt_line_flat[360]} {wt_line_flat[361]} {wt_line_flat[365]} {wt_line_flat[366]} {wt_line_flat[367]} {wt_line_flat[381]} {wt_line_flat[391]} {wt_line_flat[401]} {wt_line_flat[402]} {wt_line_flat[403]} {wt_line_flat[409]} {wt_line_flat[458]} {wt_line_flat[460]} {wt_line_flat[475]} {wt_line_flat[480]} {wt_line_flat[485]} {wt_line_flat[486]} {wt_line_flat[490]} {wt_line_flat[493]} {wt_line_flat[517]} {wt_line_flat[522]} {wt_line_flat[528]} {wt_line_flat[532]} {wt_line_flat[535]} {wt_line_flat[544]}}
+  1302 {{wt_line_flat[85]} {wt_line_flat[98]} {wt_line_flat[101]} {wt_line_flat[111]} {wt_line_flat[118]} {wt_line_flat[125]} {wt_line_flat[248]} {wt_line_flat[250]} {wt_line_flat[349]} {wt_line_flat[354]} {wt_line_flat[364]} {wt_line_flat[374]} {wt_line_flat[376]} {wt_line_flat[396]} {wt_line_flat[406]} {wt_line_flat[416]} {wt_line_flat[418]} {wt_line_flat[500]} {wt_line_flat[502]} {wt_line_flat[542]}}
+  1303 {{wt_line_flat[87]} {wt_line_flat[107]} {wt_line_flat[109]} {wt_line_flat[113]} {wt_line_flat[114]} {wt_line_flat[138]}}
+  1304 {{wt_line_flat[12]} {wt_line_flat[97]} {wt_line_flat[102]} {wt_line_flat[108]} {wt_line_flat[112]} {wt_line_flat[115]} {wt_line_flat[122]} {wt_line_flat[124]} {wt_line_flat[127]} {wt_line_flat[140]} {wt_line_flat[143]} {wt_line_flat[153]} {wt_line_flat[160]} {wt_line_flat[167]} {wt_line_flat[258]}}
+  1305 {{wt_line_flat[14]} {wt_line_flat[17]} {wt_line_flat[34]} {wt_line_flat[41]} {wt_line_flat[129]} {wt_line_flat[149]} {wt_line_flat[150]} {wt_line_flat[151]} {wt_line_flat[155]} {wt_line_flat[156]} {wt_line_flat[157]} {wt_line_flat[271]}}
+  1306 {{wt_line_flat[1]} {wt_line_flat[3]} {wt_line_flat[23]} {wt_line_flat[25]} {wt_line_flat[27]} {wt_line_flat[29]} {wt_line_flat[30]} {wt_line_flat[139]} {wt_line_flat[144]} {wt_line_flat[154]} {wt_line_flat[164]} {wt_line_flat[166]} {wt_line_flat[291]} {wt_line_flat[300]}}
+  1307 {{wt_line_flat[13]} {wt_line_flat[18]} {wt_line_flat[24]} {wt_line_flat[28]} {wt_line_flat[31]} {wt_line_flat[174]} {wt_line_flat[313]}}
+  1308 {{wt_line_flat[38]} {wt_line_flat[40]} {wt_line_flat[48]} {wt_line_flat[187]} {wt_line_flat[333]}}
+  1309 {{wt_line_flat[61]} {wt_line_flat[81]} {wt_line_flat[207]}}
+  1310 {{wt_line_flat[596]}}
   1311 {{wt_line_flat[344]} {wt_line_flat[386]} {wt_line_flat[428]} {wt_line_flat[470]} {wt_line_flat[512]} {wt_line_flat[554]} {wt_line_flat[598]} {wt_line_flat[638]}}
   1312 {{wt_line_flat[346]} {wt_line_flat[388]} {wt_line_flat[424]} {wt_line_flat[429]} {wt_line_flat[430]} {wt_line_flat[471]} {wt_line_flat[472]} {wt_line_flat[509]} {wt_line_flat[513]} {wt_line_flat[514]} {wt_line_flat[550]} {wt_line_flat[551]} {wt_line_flat[555]} {wt_line_flat[556]} {wt_line_flat[588]} {wt_line_flat[592]} {wt_line_flat[593]} {wt_line_flat[597]} {wt_line_flat[625]} {wt_line_flat[634]} {wt_line_flat[635]} {wt_line_flat[639]} {wt_line_flat[640]}}
-  1313 {wt_bdone_valid {wt_line_flat[92]} {wt_line_flat[134]} {wt_line_flat[218]} {wt_line_flat[220]} {wt_line_flat[336]} {wt_line_flat[340]} {wt_line_flat[341]} {wt_line_flat[345]} {wt_line_flat[373]} {wt_line_flat[378]} {wt_line_flat[382]} {wt_line_flat[383]} {wt_line_flat[387]} {wt_line_flat[399]} {wt_line_flat[415]} {wt_line_flat[420]} {wt_line_flat[425]} {wt_line_flat[441]} {wt_line_flat[453]} {wt_line_flat[457]} {wt_line_flat[462]} {wt_line_flat[466]} {wt_line_flat[467]} {wt_line_flat[483]} {wt_line_flat[499]} {wt_line_flat[504]} {wt_line_flat[508]} {wt_line_flat[525]} {wt_line_flat[537]} {wt_line_flat[541]} {wt_line_flat[546]} {wt_line_flat[567]} {wt_line_flat[579]} {wt_line_flat[583]} {wt_line_flat[603]} {wt_line_flat[604]} {wt_line_flat[609]} {wt_line_flat[621]} {wt_line_flat[630]} {wt_line_flat[646]} {wt_line_flat[651]} {wt_line_flat[663]} {wt_line_flat[667]}}
+  1313 {{wt_line_flat[92]} {wt_line_flat[134]} {wt_line_flat[218]} {wt_line_flat[220]} {wt_line_flat[336]} {wt_line_flat[340]} {wt_line_flat[341]} {wt_line_flat[345]} {wt_line_flat[373]} {wt_line_flat[378]} {wt_line_flat[382]} {wt_line_flat[383]} {wt_line_flat[387]} {wt_line_flat[399]} {wt_line_flat[415]} {wt_line_flat[420]} {wt_line_flat[425]} {wt_line_flat[441]} {wt_line_flat[453]} {wt_line_flat[457]} {wt_line_flat[462]} {wt_line_flat[466]} {wt_line_flat[467]} {wt_line_flat[483]} {wt_line_flat[499]} {wt_line_flat[504]} {wt_line_flat[508]} {wt_line_flat[525]} {wt_line_flat[537]} {wt_line_flat[541]} {wt_line_flat[546]} {wt_line_flat[567]} {wt_line_flat[579]} {wt_line_flat[583]} {wt_line_flat[603]} {wt_line_flat[604]} {wt_line_flat[609]} {wt_line_flat[621]} {wt_line_flat[630]} {wt_line_flat[646]} {wt_line_flat[651]} {wt_line_flat[663]} {wt_line_flat[667]}}
   1314 {{wt_line_flat[8]} {wt_line_flat[93]} {wt_line_flat[94]} {wt_line_flat[136]} {wt_line_flat[210]} {wt_line_flat[214]} {wt_line_flat[215]} {wt_line_flat[219]} {wt_line_flat[351]} {wt_line_flat[352]} {wt_line_flat[357]} {wt_line_flat[369]} {wt_line_flat[380]} {wt_line_flat[393]} {wt_line_flat[394]} {wt_line_flat[410]} {wt_line_flat[411]} {wt_line_flat[422]} {wt_line_flat[431]} {wt_line_flat[435]} {wt_line_flat[436]} {wt_line_flat[446]} {wt_line_flat[452]} {wt_line_flat[464]} {wt_line_flat[477]} {wt_line_flat[478]} {wt_line_flat[494]} {wt_line_flat[495]} {wt_line_flat[506]} {wt_line_flat[515]} {wt_line_flat[519]} {wt_line_flat[520]} {wt_line_flat[530]} {wt_line_flat[536]} {wt_line_flat[548]} {wt_line_flat[557]} {wt_line_flat[561]} {wt_line_flat[562]} {wt_line_flat[572]} {wt_line_flat[578]} {wt_line_flat[590]} {wt_line_flat[599]} {wt_line_flat[610]} {wt_line_flat[614]} {wt_line_flat[620]} {wt_line_flat[632]} {wt_line_flat[641]} {wt_line_flat[645]} {wt_line_flat[656]} {wt_line_flat[662]}}
-  1315 {{wt_line_flat[5]} {wt_line_flat[9]} {wt_line_flat[10]} {wt_line_flat[84]} {wt_line_flat[88]} {wt_line_flat[89]} {wt_line_flat[105]} {wt_line_flat[117]} {wt_line_flat[121]} {wt_line_flat[126]} {wt_line_flat[130]} {wt_line_flat[131]} {wt_line_flat[135]} {wt_line_flat[163]} {wt_line_flat[225]} {wt_line_flat[226]} {wt_line_flat[231]} {wt_line_flat[243]} {wt_line_flat[247]} {wt_line_flat[338]} {wt_line_flat[347]} {wt_line_flat[358]} {wt_line_flat[362]} {wt_line_flat[368]} {wt_line_flat[389]} {wt_line_flat[400]} {wt_line_flat[404]} {wt_line_flat[442]} {wt_line_flat[473]} {wt_line_flat[484]} {wt_line_flat[488]} {wt_line_flat[526]} {wt_line_flat[568]} {wt_line_flat[652]}}
-  1316 {{wt_line_flat[0]} {wt_line_flat[4]} {wt_line_flat[21]} {wt_line_flat[33]} {wt_line_flat[37]} {wt_line_flat[86]} {wt_line_flat[95]} {wt_line_flat[99]} {wt_line_flat[100]} {wt_line_flat[116]} {wt_line_flat[141]} {wt_line_flat[142]} {wt_line_flat[147]} {wt_line_flat[159]} {wt_line_flat[212]} {wt_line_flat[221]} {wt_line_flat[232]} {wt_line_flat[236]} {wt_line_flat[242]}}
+  1315 {{wt_line_flat[4]} {wt_line_flat[5]} {wt_line_flat[9]} {wt_line_flat[10]} {wt_line_flat[84]} {wt_line_flat[88]} {wt_line_flat[89]} {wt_line_flat[105]} {wt_line_flat[117]} {wt_line_flat[121]} {wt_line_flat[126]} {wt_line_flat[130]} {wt_line_flat[131]} {wt_line_flat[135]} {wt_line_flat[163]} {wt_line_flat[225]} {wt_line_flat[226]} {wt_line_flat[231]} {wt_line_flat[243]} {wt_line_flat[247]} {wt_line_flat[338]} {wt_line_flat[347]} {wt_line_flat[358]} {wt_line_flat[362]} {wt_line_flat[368]} {wt_line_flat[389]} {wt_line_flat[400]} {wt_line_flat[404]} {wt_line_flat[442]} {wt_line_flat[473]} {wt_line_flat[484]} {wt_line_flat[488]} {wt_line_flat[526]} {wt_line_flat[568]} {wt_line_flat[652]}}
+  1316 {{wt_line_flat[0]} {wt_line_flat[21]} {wt_line_flat[33]} {wt_line_flat[37]} {wt_line_flat[86]} {wt_line_flat[95]} {wt_line_flat[99]} {wt_line_flat[100]} {wt_line_flat[116]} {wt_line_flat[141]} {wt_line_flat[142]} {wt_line_flat[147]} {wt_line_flat[159]} {wt_line_flat[212]} {wt_line_flat[221]} {wt_line_flat[232]} {wt_line_flat[236]} {wt_line_flat[242]}}
   1317 {{wt_line_flat[2]} {wt_line_flat[11]} {wt_line_flat[15]} {wt_line_flat[16]} {wt_line_flat[26]} {wt_line_flat[32]} {wt_line_flat[106]} {wt_line_flat[110]} {wt_line_flat[128]} {wt_line_flat[137]} {wt_line_flat[148]} {wt_line_flat[152]} {wt_line_flat[158]}}
-  1318 {{wt_line_flat[22]}}
+  1318 {wt_bdone_valid {wt_line_flat[22]}}
   1322 {{wt_line_flat[259]}}
   1323 {{wt_line_flat[272]}}
-  1324 {{wt_line_flat[287]} {wt_line_flat[301]}}
-  1325 {{wt_line_flat[175]} {wt_line_flat[288]} {wt_line_flat[314]}}
-  1326 {{wt_line_flat[49]} {wt_line_flat[188]} {wt_line_flat[329]}}
-  1327 {{wt_line_flat[62]} {wt_line_flat[77]} {wt_line_flat[203]} {wt_line_flat[330]}}
-  1328 {{wt_line_flat[78]} {wt_line_flat[204]}}
-  1330 {{wt_line_flat[264]}}
-  1331 {{wt_line_flat[269]} {wt_line_flat[286]} {wt_line_flat[293]}}
-  1332 {{wt_line_flat[253]} {wt_line_flat[255]} {wt_line_flat[266]} {wt_line_flat[279]} {wt_line_flat[281]} {wt_line_flat[282]} {wt_line_flat[306]}}
-  1333 {{wt_line_flat[180]} {wt_line_flat[265]} {wt_line_flat[270]} {wt_line_flat[275]} {wt_line_flat[276]} {wt_line_flat[277]} {wt_line_flat[280]} {wt_line_flat[283]} {wt_line_flat[308]} {wt_line_flat[311]} {wt_line_flat[328]} {wt_line_flat[335]}}
-  1334 {{wt_line_flat[54]} {wt_line_flat[59]} {wt_line_flat[182]} {wt_line_flat[185]} {wt_line_flat[202]} {wt_line_flat[209]} {wt_line_flat[290]} {wt_line_flat[292]} {wt_line_flat[295]} {wt_line_flat[297]} {wt_line_flat[317]} {wt_line_flat[319]} {wt_line_flat[321]} {wt_line_flat[323]} {wt_line_flat[324]}}
-  1335 {{wt_line_flat[43]} {wt_line_flat[56]} {wt_line_flat[69]} {wt_line_flat[76]} {wt_line_flat[83]} {wt_line_flat[169]} {wt_line_flat[195]} {wt_line_flat[197]} {wt_line_flat[198]} {wt_line_flat[307]} {wt_line_flat[312]} {wt_line_flat[318]} {wt_line_flat[322]} {wt_line_flat[325]}}
-  1336 {{wt_line_flat[45]} {wt_line_flat[55]} {wt_line_flat[65]} {wt_line_flat[66]} {wt_line_flat[67]} {wt_line_flat[71]} {wt_line_flat[72]} {wt_line_flat[73]} {wt_line_flat[171]} {wt_line_flat[181]} {wt_line_flat[186]} {wt_line_flat[191]} {wt_line_flat[192]} {wt_line_flat[193]} {wt_line_flat[196]} {wt_line_flat[199]} {wt_line_flat[332]} {wt_line_flat[334]}}
+  1324 {{wt_line_flat[287]} {wt_line_flat[288]} {wt_line_flat[301]}}
+  1325 {{wt_line_flat[175]} {wt_line_flat[314]}}
+  1326 {{wt_line_flat[49]} {wt_line_flat[62]} {wt_line_flat[188]} {wt_line_flat[329]} {wt_line_flat[330]}}
+  1327 {{wt_line_flat[77]} {wt_line_flat[203]} {wt_line_flat[204]}}
+  1328 {{wt_line_flat[78]}}
+  1330 {{wt_line_flat[264]} {wt_line_flat[286]}}
+  1331 {{wt_line_flat[266]} {wt_line_flat[269]} {wt_line_flat[293]}}
+  1332 {{wt_line_flat[253]} {wt_line_flat[255]} {wt_line_flat[275]} {wt_line_flat[277]} {wt_line_flat[279]} {wt_line_flat[281]} {wt_line_flat[282]} {wt_line_flat[306]}}
+  1333 {{wt_line_flat[180]} {wt_line_flat[265]} {wt_line_flat[270]} {wt_line_flat[276]} {wt_line_flat[280]} {wt_line_flat[283]} {wt_line_flat[295]} {wt_line_flat[308]} {wt_line_flat[311]} {wt_line_flat[321]} {wt_line_flat[328]} {wt_line_flat[335]}}
+  1334 {{wt_line_flat[54]} {wt_line_flat[59]} {wt_line_flat[76]} {wt_line_flat[169]} {wt_line_flat[182]} {wt_line_flat[185]} {wt_line_flat[202]} {wt_line_flat[209]} {wt_line_flat[290]} {wt_line_flat[292]} {wt_line_flat[297]} {wt_line_flat[317]} {wt_line_flat[319]} {wt_line_flat[323]} {wt_line_flat[324]} {wt_line_flat[325]}}
+  1335 {{wt_line_flat[43]} {wt_line_flat[56]} {wt_line_flat[69]} {wt_line_flat[71]} {wt_line_flat[83]} {wt_line_flat[171]} {wt_line_flat[191]} {wt_line_flat[193]} {wt_line_flat[195]} {wt_line_flat[197]} {wt_line_flat[198]} {wt_line_flat[307]} {wt_line_flat[312]} {wt_line_flat[318]} {wt_line_flat[322]} {wt_line_flat[332]} {wt_line_flat[334]}}
+  1336 {{wt_line_flat[45]} {wt_line_flat[55]} {wt_line_flat[65]} {wt_line_flat[66]} {wt_line_flat[67]} {wt_line_flat[72]} {wt_line_flat[73]} {wt_line_flat[181]} {wt_line_flat[186]} {wt_line_flat[192]} {wt_line_flat[196]} {wt_line_flat[199]}}
   1337 {{wt_line_flat[60]} {wt_line_flat[70]} {wt_line_flat[80]} {wt_line_flat[82]} {wt_line_flat[206]} {wt_line_flat[208]}}
   1340 {{wt_line_flat[260]}}
-  1341 {{wt_line_flat[252]} {wt_line_flat[257]} {wt_line_flat[261]} {wt_line_flat[262]} {wt_line_flat[273]}}
-  1342 {{wt_line_flat[254]} {wt_line_flat[256]} {wt_line_flat[263]} {wt_line_flat[267]} {wt_line_flat[268]} {wt_line_flat[284]} {wt_line_flat[285]} {wt_line_flat[289]} {wt_line_flat[302]}}
-  1343 {{wt_line_flat[176]} {wt_line_flat[274]} {wt_line_flat[278]} {wt_line_flat[294]} {wt_line_flat[299]} {wt_line_flat[303]} {wt_line_flat[304]} {wt_line_flat[310]} {wt_line_flat[315]}}
-  1344 {{wt_line_flat[50]} {wt_line_flat[52]} {wt_line_flat[168]} {wt_line_flat[173]} {wt_line_flat[177]} {wt_line_flat[178]} {wt_line_flat[296]} {wt_line_flat[298]} {wt_line_flat[305]} {wt_line_flat[309]} {wt_line_flat[316]} {wt_line_flat[326]} {wt_line_flat[327]} {wt_line_flat[331]}}
-  1345 {{wt_line_flat[42]} {wt_line_flat[46]} {wt_line_flat[47]} {wt_line_flat[51]} {wt_line_flat[58]} {wt_line_flat[63]} {wt_line_flat[79]} {wt_line_flat[170]} {wt_line_flat[172]} {wt_line_flat[179]} {wt_line_flat[183]} {wt_line_flat[184]} {wt_line_flat[189]} {wt_line_flat[201]} {wt_line_flat[205]} {wt_line_flat[320]}}
-  1346 {{wt_line_flat[44]} {wt_line_flat[53]} {wt_line_flat[57]} {wt_line_flat[64]} {wt_line_flat[68]} {wt_line_flat[74]} {wt_line_flat[75]} {wt_line_flat[190]} {wt_line_flat[194]} {wt_line_flat[200]}}
-  1360 {{m_wb_atomic[2]}}
-  1362 {{m_wb_atomic[3]}}
-  1363 {{m_wb_atomic[0]} m_wreq_valid}
-  1364 {{m_wb_atomic[1]}}
-  1368 {m_ack_valid}
+  1341 {{wt_line_flat[252]} {wt_line_flat[256]} {wt_line_flat[257]} {wt_line_flat[261]} {wt_line_flat[262]} {wt_line_flat[268]} {wt_line_flat[273]}}
+  1342 {{wt_line_flat[254]} {wt_line_flat[263]} {wt_line_flat[267]} {wt_line_flat[274]} {wt_line_flat[284]} {wt_line_flat[285]} {wt_line_flat[289]} {wt_line_flat[302]} {wt_line_flat[304]}}
+  1343 {{wt_line_flat[176]} {wt_line_flat[278]} {wt_line_flat[294]} {wt_line_flat[298]} {wt_line_flat[299]} {wt_line_flat[303]} {wt_line_flat[310]} {wt_line_flat[315]} {wt_line_flat[331]}}
+  1344 {{wt_line_flat[50]} {wt_line_flat[52]} {wt_line_flat[168]} {wt_line_flat[173]} {wt_line_flat[177]} {wt_line_flat[178]} {wt_line_flat[184]} {wt_line_flat[189]} {wt_line_flat[205]} {wt_line_flat[296]} {wt_line_flat[305]} {wt_line_flat[309]} {wt_line_flat[316]} {wt_line_flat[326]} {wt_line_flat[327]}}
+  1345 {{wt_line_flat[42]} {wt_line_flat[46]} {wt_line_flat[47]} {wt_line_flat[51]} {wt_line_flat[53]} {wt_line_flat[57]} {wt_line_flat[58]} {wt_line_flat[63]} {wt_line_flat[75]} {wt_line_flat[79]} {wt_line_flat[170]} {wt_line_flat[172]} {wt_line_flat[179]} {wt_line_flat[183]} {wt_line_flat[190]} {wt_line_flat[200]} {wt_line_flat[201]} {wt_line_flat[320]}}
+  1346 {{wt_line_flat[44]} {wt_line_flat[64]} {wt_line_flat[68]} {wt_line_flat[74]} {wt_line_flat[194]}}
+  1371 {m_ack_valid}
+  1392 {{m_wb_atomic[2]}}
+  1394 {{m_wb_atomic[3]}}
+  1395 {{m_wb_atomic[0]}}
+  1396 {{m_wb_atomic[1]}}
+  1397 {m_wreq_valid}
   1422 {{wt_releasable[5]}}
   1425 {{wt_releasable[14]}}
-  1432 {{wt_releasable[0]} {wt_releasable[7]} {wt_releasable[11]} {wt_releasable[13]}}
+  1432 {{wt_releasable[7]} {wt_releasable[11]} {wt_releasable[13]}}
   1433 {{wt_releasable[9]}}
   1436 {{wt_releasable[15]}}
   1437 {{wt_releasable[10]}}
-  1445 {{wt_holdable[5]} {wt_releasable[4]}}
-  1446 {{wt_releasable[8]}}
+  1440 {{wt_releasable[0]}}
+  1445 {{wt_releasable[4]}}
+  1446 {{wt_holdable[5]} {wt_releasable[8]}}
   1459 {{wt_holdable[7]}}
   1461 {{wt_releasable[6]} {wt_releasable[12]}}
   1462 {{wt_holdable[15]}}
   1465 {{wt_holdable[14]}}
-  1468 {{wt_holdable[8]} {wt_holdable[10]} {wt_holdable[13]} {wt_releasable[1]}}
-  1469 {{wt_holdable[9]} {wt_holdable[11]}}
+  1468 {{wt_holdable[10]} {wt_holdable[13]} {wt_releasable[1]}}
+  1469 {{wt_holdable[8]} {wt_holdable[9]} {wt_holdable[11]}}
   1482 {{wt_holdable[4]}}
   1490 {{wt_holdable[6]}}
   1494 {{wt_holdable[12]}}
@@ -361,12 +369,12 @@ set output_budgets {
   1511 {{wt_releasable[3]}}
   1517 {{wt_holdable[3]}}
   1527 {{wt_releasable[2]}}
-  1611 {{wt_free_index[3]}}
-  1612 {{wt_free_index[0]}}
-  1617 {{wt_free_index[1]}}
-  1618 {{wt_free_index[2]}}
-  1703 {m_wb_reserved}
-  1716 {{wt_busy[0]}}
+  1597 {{wt_free_index[3]}}
+  1599 {{wt_free_index[0]}}
+  1606 {{wt_free_index[1]}}
+  1607 {{wt_free_index[2]}}
+  1717 {{wt_busy[0]}}
+  1751 {m_wb_reserved}
   1760 {{wt_busy[4]}}
   1766 {{wt_busy[6]}}
   1770 {{wt_busy[1]} {wt_busy[5]}}
@@ -375,5 +383,5 @@ set output_budgets {
   1785 {{wt_busy[13]}}
   1786 {{wt_busy[2]} {wt_busy[10]} {wt_busy[11]} {wt_busy[12]} {wt_busy[14]}}
   1787 {{wt_busy[8]} {wt_busy[9]} {wt_busy[15]}}
-  1849 {wt_free_valid}
+  1856 {wt_free_valid}
 }
