@@ -697,9 +697,13 @@ for that time.
 Two rules keep reads and atomics from starving each other. The front end
 raises ``wline_hold`` while the AR channel is inside a burst, and the ordering
 table then does not take an atomic. It raises ``rline_hold`` while an atomic
-waits and the AR channel is between bursts, and the ordering table then does
-not take the first line of the next read burst. Both act on ready, so a line
-once offered stays valid. An atomic waits at the AW head for older AR
+waits, the AR channel is between bursts and the next read burst was accepted
+after the atomic, and the ordering table then does not take the first line of
+that burst. A read burst accepted before the atomic is never held: the atomic
+waits for a write tracker, a write tracker's ownership request may wait until
+every read accepted before the write has reached the ordering table, and
+holding such a read would close a loop. Both act on ready, so a line once
+offered stays valid. An atomic waits at the AW head for older AR
 bursts of its ID, and a read waits for older AW bursts of its ID including
 their R records, so R records of one ID arrive in order of acceptance.
 

@@ -653,11 +653,20 @@ module iocb_axi_front #(
 
   // ATOMIC AND READ ALLOCATION
   // An atomic is not taken while a read burst is part way through its
-  // allocation, and a read burst does not start while an atomic waits, so a
-  // stream of reads cannot keep an atomic out for good. Both act on ready,
-  // so an offered line stays valid.
+  // allocation, and a read burst accepted after a waiting atomic does not
+  // start until the atomic is taken, so a stream of reads cannot keep an
+  // atomic out for good. A read accepted before the atomic is never held: the
+  // atomic waits for a write tracker, a write tracker may wait until every
+  // older read has reached the ordering table, and holding that read would
+  // close the loop. Both act on ready, so an offered line stays valid.
+  wire [IOCB_STAMP_WIDTH-1:0] atomic_read_distance;
+  wire read_after_atomic;
+
+  assign atomic_read_distance = m_rline_stamp - m_wline_stamp;
+  assign read_after_atomic = (atomic_read_distance != {IOCB_STAMP_WIDTH{1'b0}}) &&
+      !atomic_read_distance[IOCB_STAMP_WIDTH-1];
   assign m_wline_hold = ar_partial;
-  assign m_rline_hold = atomic_waiting && !ar_partial;
+  assign m_rline_hold = atomic_waiting && !ar_partial && read_after_atomic;
 
   // R RECORDS
   // The R record of an atomic goes first unless an AR record is already

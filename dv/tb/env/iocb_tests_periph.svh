@@ -1519,8 +1519,19 @@ class iocb_test_periph_reset extends iocb_periph_test;
       if (id_word != IOCB_BLOCK_ID) env.fail($sformatf("APB read of ID in the first cycle after reset gave %h", id_word));
       program_map();
     end
+    // The last traffic after the last reset has CPU thieves as well, so that
+    // a run whose rounds were cut short before a steal met an owned line
+    // still sends a snoop.
     stop_traffic = 0;
+    thief_done = 0;
+    fork
+      cpu_thief(0);
+      cpu_thief(1);
+    join_none
     random_traffic(100);
+    env.wait_quiet();
+    thief_done = 1;
+    env.wait_cycles(100);
     env.wait_quiet();
     if (env.model.device_accesses == 0) env.fail("no device access reached the fabric");
     if (env.home.snoops_sent == 0) env.fail("no snoop was sent");

@@ -348,7 +348,8 @@ reading, or a point that is not met. The tests that fail are listed in
   TIMEOUT may perform it after a younger write to the same line. TIMEOUT must
   be set above every home's atomic latency.
 - A locally completed atomic holds the AW channel until its own B handshake,
-  and no new read burst starts while an atomic waits for its trackers (see
+  and no read burst accepted after an atomic starts while the atomic waits
+  for its trackers (see
   Microarchitecture, section Far atomics).
 - A timed-out read returns SLVERR only at its ordering point, so a read
   behind a write that never commits never returns R.
