@@ -492,3 +492,15 @@ cases below are the faults found and the fixes taken.
        answer.
      - no test of its own, top_region_change_timeout_small and _mid run
        the case with a home that answers in time
+   * - O6
+     - An atomic waits at the ordering table for a write tracker, and the
+       front end holds every read burst while an atomic waits. Every write
+       tracker holds a write whose probe waits for a read accepted before
+       it, and that read is the burst held behind the atomic. Found by
+       top_atomic_random_small at seed 67, which hung until its cycle
+       watchdog.
+     - high
+     - The front end holds only read bursts accepted after the waiting
+       atomic. Reads accepted before it still reach the table, and there
+       are only so many of them, so the atomic is not kept out for good.
+     - top_atomic_random_small, _mid and _full
