@@ -222,11 +222,21 @@ module iocb_gate_reset_tb;
     s_apb_penable = 1'b0;
     s_apb_paddr = {IOCB_APB_ADDR_WIDTH{1'b0}};
 
-    // The flops must start unknown, or the test proves nothing.
+    // The flops must start unknown, or the test proves nothing. The outputs
+    // are gated with rst_n, so rst_n is high for the first time step only,
+    // before any clock edge, to show the flops through the gates. Then, with
+    // rst_n low and still before the first edge, irq must already be low.
+    rst_n = 1'b1;
     #1;
     if ((^{m_fab_link_req, irq, s_axi_bvalid, s_axi_rvalid}) !== 1'bx) begin
       errors = errors + 1;
       $display("FAIL the registered outputs are known before the first clock edge");
+    end
+    rst_n = 1'b0;
+    #1;
+    if (irq !== 1'b0) begin
+      errors = errors + 1;
+      $display("FAIL irq is %b with rst_n low before the first clock edge", irq);
     end
 
     // reset from unknown state
