@@ -157,6 +157,20 @@ task automatic test_timeout();
   latency_max = 70;
   pending_lines.push_back(make_line(0, LINE_POOL + 2, 0));
   run_until_idle(5000);
+
+  // A device write whose COMPLETION is late times out while it waits for
+  // it, and so does a write whose answers after a RETRY are all late.
+  slow_pct = 100;
+  begin
+    line_item_t device = make_line(1, LINE_POOL + 3, 0);
+    device.rtype = IOCB_RTYPE_DEVICE;
+    pending_lines.push_back(device);
+  end
+  run_until_idle(5000);
+  retry_names[lines_total] = 1;
+  pending_lines.push_back(make_line(0, LINE_POOL + 4, 0));
+  run_until_idle(5000);
+  slow_pct = 0;
   tick_period = 0;
 endtask
 
