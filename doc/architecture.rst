@@ -2147,12 +2147,14 @@ tracker and the maintenance unit, and it was not tried.
 Layout status
 ~~~~~~~~~~~~~
 
-No unit has been laid out with the unit budgets of the present SDC. With
-the RTL of this commit and the SDC before the budgets, nine of the eleven
-units passed ``make pnr-<unit>`` at the mid build, the ordering table
-(46,257 cells, +445.2 ps setup at WC, +23.4 ps hold) among them. The write
-and read trackers, which hold the register-file macros, did not. Each was run three times, and the
-README's layout table gives the best attempt and the last one.
+With the unit budgets of the present SDC, the units listed in the README's
+layout table passed ``make pnr-<unit>`` at the mid build. The ordering table
+passed with the SDC before the budgets, on RTL before the read probe (46,257
+cells, +445.2 ps setup at WC, +23.4 ps hold), and has not been laid out
+since. The write and read trackers, which hold the register-file macros,
+did not route in three attempts each, all with the SDC before the budgets,
+and have not been tried with the budgets. The laid-out units have not been
+assembled, so the paths between units have not been timed after layout.
 
 * The second attempts (tracker RTL of 8dcd7d7) passed the clock tree step
   and global routing and were stopped in their first detailed routing

@@ -145,7 +145,7 @@ These targets run outside CI:
   row in the Makefile, and `make pnr` lays out every unit in turn. The block
   is laid out unit by unit, every unit at the mid build with its full
   tracker counts, because the mid build alone has about 180,000 cells and
-  each unit has at most 44,330 there (`make synth-mid`). Each run uses the
+  each unit is a fraction of that (`make synth-mid`). Each run uses the
   unit's port budgets. The top holds only the wiring between the units and
   has no run of its own.
   `syn/pnr_report.sh` fails a run on an unrouted net, a DRC violation,
@@ -202,67 +202,49 @@ at commit 0c4b230.
 The proofs, their assumptions and their reach are described in the
 Verification plan, section Formal proofs.
 
-| Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Cells | Area | Macros | Worst setup slack | Wall time | Measured by |
+| Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Commit | Cells | Area | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|
-| mid build (ABC speed script) | 177,884 | 30,098 um2 | 27 fakeregfile_64x64 | +425.8 ps | 12 min | `make synth-mid` |
-| full build (ABC area script) | 1,305,589 | 173,525 um2 | 37 fakeregfile_128x64 | +328.3 ps | 35 min | `make synth-full` |
+| mid build (ABC speed script) | daa33be | 182,895 | 30,835 um2 | 27 fakeregfile_64x64 | +530.2 ps | `make synth-mid` |
+| small build (ABC speed script) | 6b8029c | 108,681 | 20,696 um2 | 26 fakeregfile_64x64 | +430.4 ps | `make synth-small` |
 
-Both builds were synthesized at commit a6fbe42, side by side on a machine
-shared with a test run. The RTL has changed since only in 034a079, which
-moves the one assignment of the top into the fabric port. The cells, flops
-and worst path of each unit of the mid build, and of each unit synthesized
-alone at the full build (`make synth-unit-full-<unit>`), are in
-Microarchitecture, section Timing at 450 MHz.
+The RTL has changed since daa33be only in the front end's hold of read
+bursts behind a waiting atomic (6b8029c) and in the read probe's aged input
+(3426b04). The full build has not been synthesized on this RTL (see Known
+issues). The cells, flops and worst path of each unit are in
+`build/synth/<build>/report.txt`.
 
-| Layout, ASAP7, 2.222 ns, WC and BC | Build and size | RTL and SDC | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
+| Timing between units, wire and skew allowance, before placement | Commit | Worst setup (WC) | Worst hold (BC) | Measured by |
+|---|---|---|---|---|
+| units-kept mid netlist of the `make synth-mid` row | daa33be | +254.4 ps, address map to front end | -41.0 ps, front end to write tracker | `make sta-mid` |
+
+| Layout, ASAP7, 2.222 ns, WC and BC | Build and size | Commit | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| maintenance and atomics | mid (16 write, 32 read trackers), 40%, padded | 034a079 | 3,012 | 430.9 um2 | 0 | +1,122.6 ps | +50.9 ps | 0 | 20 min, 2 threads | `make pnr-maint_atomic` |
-| APB registers | mid, 40%, padded | 22c6362 | 5,913 | 723.1 um2 | 0 | +566.6 ps | +51.7 ps | 0 | 22 min, 2 threads | `make pnr-apb_regs` |
-| address map | mid, 40%, padded | 22c6362 | 4,922 | 503.8 um2 | 0 | +171.4 ps | +147.0 ps | 0 | 8 min, 2 threads | `make pnr-addr_map` |
-| snoop engine | mid, 20%, padded | 22c6362 | 7,577 | 894.4 um2 | 0 | +381.4 ps | +47.7 ps | 0 | 19 min, 2 threads | `make pnr-snoop_engine` |
-| error unit | mid, 40%, padded | 22c6362 | 3,726 | 462.0 um2 | 0 | +945.1 ps | +47.4 ps | 0 | 8 min, 2 threads | `make pnr-error_unit` |
-| fabric port | mid, 20%, padded | 034a079 | 15,753 | 2,065.1 um2 | 0 | +507.5 ps | +49.5 ps | 0 | 41 min, 2 threads | `make pnr-fabric_port` |
-| front end | mid, 40%, padded | 034a079 | 15,031 | 1,930.8 um2 | 0 | +89.2 ps | +48.6 ps | 0 | 44 min, 2 threads | `make pnr-axi_front` |
-| reorder unit | mid, 40%, padded | 22c6362 | 21,484 | 3,173.1 um2 | 1 | +588.0 ps | +16.1 ps | 0 | 55 min, 2 threads | `make pnr-resp_rob` |
-| ordering table | mid, 40%, padded | 6aa289a, the same RTL and SDC as 034a079 | 46,257 | 5,801.1 um2 | 0 | +445.2 ps | +23.4 ps (WC) | 0 | 54 min, 4 threads and 6 in detailed routing | `make pnr-order_table` |
-| write tracker, third attempt | mid, 40%, not padded | 034a079, hold repaired to 20 ps | failed in global routing with 395 overflows (most on M6) after its clock tree step had repaired 1,165 hold endpoints with 2,952 buffers |  | 17 |  |  |  | 4 threads | `make pnr-write_tracker` |
-| write tracker, best attempt | mid, 40%, not padded | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,900 violations at 30%) when its router reached 11.8 GB |  | 17 | +277.6 ps after global routing | -4.2 ps after global routing |  | 2 threads | `make pnr-write_tracker` |
-| read tracker, third attempt | mid, 40%, not padded | 034a079, hold repaired to 20 ps | failed at the clock tree step, where detailed placement could not place one of the tree's 210 dummy loads (DPL-0036) |  | 9 |  |  |  | 3 threads | `make pnr-read_tracker` |
-| read tracker, best attempt | mid, 40%, not padded | 22c6362 with the tracker RTL of 8dcd7d7 | stopped in its first detailed routing pass (2,479 violations at 50%) at the time limit of the runs |  | 9 | +253.2 ps after global routing | +14.8 ps after global routing |  | 2 threads | `make pnr-read_tracker` |
+LAYOUT_ROWS
 
-A row with figures passed `syn/pnr_report.sh`. The hold figure is the worst
-over both corners. Run times are the sums of the flow's step times on a
-machine shared with tests and other runs. The fabric port, front end and
-ordering table figures leave out the 20, 6 and 32 minutes their finished
-global routing waited for memory before detailed routing, and the ordering
-table's leave out a first detailed routing that the kernel ended for want
-of memory at 60% of its first pass. A hold figure marked (WC) fell at WC.
-034a079 has the RTL of this commit and the SDC before the unit budgets, so
-no unit has been laid out with the present SDC. The RTL of the APB
-registers, address map, snoop engine, error unit and reorder unit has not
-changed since 22c6362, whose SDC differs from that of 034a079 only in a
-comment, and `syn/config.mk` has changed since only for the two trackers.
-The layout status and what was tried are in Microarchitecture, sections
-Layout and Known limitations.
+Every row is a run of `make pnr-<unit>` at the mid build (16 write and 32
+read trackers) with the unit budgets of `syn/budgets` as committed in
+f7abd4b, and passed `syn/pnr_report.sh`. The hold figure is the worst over
+both corners. Run times are the flow's own, with two threads on a machine
+shared with the `.ci/run` and the other layout runs. The write tracker,
+read tracker and ordering table have not been laid out on this RTL and
+SDC, and the laid-out units have not been timed together (see Known
+issues).
 
-| Gate-level check, small build netlist | Result | Measured by |
-|---|---|---|
-| `top_random_small` at seed 3 on the netlist | passes (11,335 cycles) | `make gate-test` |
-| From X in Icarus, every control output known after reset | passes (2,121 cycles) | `make gate-reset` |
+| Gate-level check, small build netlist | Commit | Result | Measured by |
+|---|---|---|---|
+| `top_random_small` at seed 3 on the netlist | 6b8029c | passes (17,451 cycles) | `make gate-test` |
+| From X in Icarus, every control output known after reset | 6b8029c netlist, testbench of aafcdd4 | passes (2,121 cycles) | `make gate-reset` |
 
-The gate-level runs used the small-build netlist of commit 034a079 from
-`make synth-small` (106,219 cells and 26 register-file macros, ABC speed
-script, +496.7 ps before placement), with the project's own models of the
-macros. The RTL has not changed since.
+The gate-level runs used the netlist of the `make synth-small` row above,
+with the project's own models of the macros. At 6b8029c the reset check
+failed, because its first step expected the registered outputs to be
+unknown before the first clock edge while every output, `irq` now too, is
+gated with `rst_n`. Since aafcdd4 it raises `rst_n` for the first time step,
+before any clock edge, to see the flops through the gates, and then requires
+`irq` low with `rst_n` low.
 
-`make regress` passed all 324 runs at commit 84afd5d, whose RTL and
-testbench are those of 0c4b230, in 28 minutes with two jobs on a machine
-shared with a `.ci/run`. An earlier run at 5abe740 had failed
-`regress_stress_full_3006`, because the end of a test waited a fixed 200
-cycles after AXI went quiet while the bridge was still sending GRANT_ACK
-one per returned response credit, which the Interface specification allows
-(sections Credits and Outbound responses). Since 4e8191b the end of a test
-waits while acknowledgements are still arriving.
+`make regress` ran its 324 runs at 6b8029c in 37 minutes with three jobs:
+320 passed and 4 failed (see Known issues).
 
 ## Known issues
 
@@ -285,15 +267,27 @@ reading, or a point that is not met. The tests that fail are listed in
   Microarchitecture, section Known limitations). These figures are from
   the RTL before the read probe, the B wait for the last W beat and the R
   port's poison choice, and the full build has not been synthesized since.
-- There is no release 1.0. `make pnr` has not passed for every unit on the
-  present RTL and SDC, the gate-level checks and `make regress` have not
-  been run on it, and a replay can still wait for a younger write (the
-  first entry).
-- Layout is not finished. No unit has been laid out with the unit budgets
-  of the present SDC. With the SDC before them nine of the eleven units
-  passed `make pnr-<unit>`, and the write and read trackers did not route
-  in three attempts, the last ones failing in global routing and at the
-  clock tree step (see Microarchitecture, section Known limitations).
+- There is no release 1.0. Layout is not finished (the next entry), the
+  full build has not been synthesized on this RTL, `make regress` has four
+  failing runs, and a replay can still wait for a younger write (the first
+  entry).
+- Layout is not finished. Eight of the eleven units passed `make pnr-<unit>`
+  with the present RTL and unit budgets (Measured results). The write and
+  read trackers did not route in three attempts each with the SDC before
+  the budgets, the last ones failing in global routing (write tracker, 395
+  overflows after its clock tree step had added 2,952 hold buffers) and at
+  the clock tree step (read tracker, a dummy load that detailed placement
+  could not place), and they have not been tried with the budgets. The
+  ordering table passed with the SDC before the budgets on earlier RTL and
+  has not been laid out since the read probe changed it. The laid-out units
+  have not been assembled, so no timing of the paths between units after
+  layout exists (see Microarchitecture, section Known limitations).
+- `make regress` at 6b8029c failed 4 of its 324 runs:
+  `regress_stress_full_3002`, `_3005`, `_3006` and `_3007` end with at
+  most 110 to 127 of the 128 write trackers in use at once, and the stress
+  test requires all of them to be used once. Every transfer of those runs
+  completed and was checked. The cause was not traced; the runs passed
+  before the read probe.
 - With the unit budgets the write tracker misses the clock alone before
   placement by 20.3 ps at the mid build, from `m_wb_ready` to `m_wb_valid`
   on a path that starts and ends in the fabric port. Every other unit meets
