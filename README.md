@@ -115,9 +115,9 @@ from Debian packages when they are missing (as root or through sudo). It
 stops with an error when slang, bitwuzla or sby is not on the PATH, when
 Yosys has no `read_slang` command or when Verilator is older than 5, and
 then runs these six targets with one job per core. On a clean clone of
-commit 0c4b230 with an empty HOME it passed in 13 minutes with 7 jobs on 8
-cores that were also running a regression: 298 tests passed and 0 failed
-with 24 reported as KNOWN, 27 mutants were killed, 1 proved equivalent and
+commit c4ba523 with an empty HOME it passed in 33 minutes with 8 jobs on 8
+cores that were also running two layout runs: 346 tests passed and 0 failed
+with 12 reported as KNOWN, 27 mutants were killed, 1 proved equivalent and
 2 waived, all 12 proofs passed with all 31 planted faults caught, and
 coverage passed. The commits after it change documents only.
 
@@ -173,31 +173,31 @@ and checked against its target. Run a single test with `make test-<name>`.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | 98.3% | `make test-top_write_bandwidth_full` |
-| The same, mid build (16 write trackers, 45 cycles) | at least 90% | 100.0% | `make test-top_write_bandwidth_mid` |
+| Ordered full-line writes of one stream, full build (128 write trackers, fixed 90-cycle ownership latency, 64 KB stream) | at least 90% of the W bus | 97.7% | `make test-top_write_bandwidth_full` |
+| The same, mid build (16 write trackers, 45 cycles) | at least 90% | 98.5% | `make test-top_write_bandwidth_mid` |
 | Reads, full build (256 read trackers, fixed 180-cycle memory latency, 8 IDs) | at least 90% of the R bus | 100.0% | `make test-top_read_bandwidth_full` |
 | Reads, mid build (32 read trackers, 90 cycles) | at least 90% | 100.0% | `make test-top_read_bandwidth_mid` |
 | Idle latency from AR accept to `m_fab_rreq_valid`, full build | at most 4 cycles | 4 cycles | `make test-top_read_latency_full` |
 | The same, mid build | at most 4 cycles | 4 cycles | `make test-top_read_latency_mid` |
-| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | 98.3% | `make test-top_no_snoop_rate_full` |
-| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | 97.0% | `make test-top_unaligned_rate_full` |
+| No-snoop full-line writes of one stream, full build (128 write trackers, 90 cycles, 64 KB) | none, the test fails below 90% | 97.7% | `make test-top_no_snoop_rate_full` |
+| 256-byte writes starting 32 bytes into a line, full build (90 cycles, 256 bursts) | none, the test fails below 90% | 96.7% | `make test-top_unaligned_rate_full` |
 | Snoop answer, every snoop of every top-level test | at most 24 cycles | within 24 cycles in every run (the home model checks each snoop and fails the test otherwise) | `make test` |
 
 The bus figures count W or R handshakes per cycle from the first to the last
 handshake of the test. They were read from the test logs of the `.ci/run`
-at commit 0c4b230.
+at commit c4ba523.
 
 | Verification | Required | Measured | Measured by |
 |---|---|---|---|
-| RTL line points hit, all test runs merged | at least 90% | 99.8% (430 of 431) | `make coverage` |
-| RTL branch points hit | at least 90% | 99.1% (848 of 856) | `make coverage` |
+| RTL line points hit, all test runs merged | at least 90% | 99.8% (455 of 456) | `make coverage` |
+| RTL branch points hit | at least 90% | 99.0% (881 of 890) | `make coverage` |
 | Cover points of the test plan | every one hit | all but the two listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants, 30 rows | every row caught, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 12 of 12 pass and all 31 planted faults are caught, readorder bounded at depth 8 and the other eleven unbounded | `make formal` |
-| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 32 s in the `.ci/run`, faults F16 to F21 caught | `make formal-proof-owner` |
-| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 2 s in the `.ci/run`, faults F30 to F34 caught | `make formal-proof-read` |
-| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 28 s in the `.ci/run`, F50 caught | `make formal-proof-readprogress` |
-| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 71 s in the `.ci/run`, F51 caught | `make formal-proof-ownerprogress` |
+| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 76 s in the `.ci/run`, faults F16 to F21 caught | `make formal-proof-owner` |
+| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 6 s in the `.ci/run`, faults F30 to F34 caught | `make formal-proof-read` |
+| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 39 s in the `.ci/run`, F50 caught | `make formal-proof-readprogress` |
+| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 277 s in the `.ci/run`, F51 caught | `make formal-proof-ownerprogress` |
 
 The proofs, their assumptions and their reach are described in the
 Verification plan, section Formal proofs.
@@ -219,7 +219,12 @@ issues). The cells, flops and worst path of each unit are in
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | Commit | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-LAYOUT_ROWS
+| error unit | mid, 40%, padded | 6b8029c | 3,854 | 474.1 um2 | 0 | +300.0 ps | +31.7 ps | 0 | 12 min | `make pnr-error_unit` |
+| fabric port | mid, 20%, padded | 6b8029c | 15,814 | 2,062.8 um2 | 0 | +64.4 ps | +31.7 ps | 0 | 66 min | `make pnr-fabric_port` |
+| reorder unit | mid, 40%, padded | 6b8029c | 21,810 | 3,203.5 um2 | 1 | +196.2 ps | +16.3 ps | 0 | 79 min | `make pnr-resp_rob` |
+| front end | mid, 40%, padded | 6b8029c | 15,185 | 1,957.2 um2 | 0 | +4.0 ps | +26.3 ps | 0 | 80 min | `make pnr-axi_front` |
+| address map | mid, 40%, padded | 6b8029c | 5,084 | 519.5 um2 | 0 | +12.8 ps | +66.3 ps | 0 | 16 min | `make pnr-addr_map` |
+| maintenance and atomics | mid, 40%, padded | 6b8029c | 3,016 | 429.0 um2 | 0 | +214.8 ps | +32.0 ps | 0 | 30 min | `make pnr-maint_atomic` |
 
 Every row is a run of `make pnr-<unit>` at the mid build (16 write and 32
 read trackers) with the unit budgets of `syn/budgets` as committed in
@@ -236,12 +241,10 @@ issues).
 | From X in Icarus, every control output known after reset | 6b8029c netlist, testbench of aafcdd4 | passes (2,121 cycles) | `make gate-reset` |
 
 The gate-level runs used the netlist of the `make synth-small` row above,
-with the project's own models of the macros. At 6b8029c the reset check
-failed, because its first step expected the registered outputs to be
-unknown before the first clock edge while every output, `irq` now too, is
-gated with `rst_n`. Since aafcdd4 it raises `rst_n` for the first time step,
-before any clock edge, to see the flops through the gates, and then requires
-`irq` low with `rst_n` low.
+with the project's own models of the macros. Every output is gated with
+`rst_n`, so the reset check raises `rst_n` for the first time step, before
+any clock edge, to see that the flops start unknown through the gates, and
+then requires `irq` low with `rst_n` low.
 
 `make regress` ran its 324 runs at 6b8029c in 37 minutes with three jobs:
 320 passed and 4 failed (see Known issues).
@@ -259,8 +262,9 @@ reading, or a point that is not met. The tests that fail are listed in
   (`top_younger_replay_*`, `top_younger_data_edge_*`, see Microarchitecture,
   section Known limitations).
 - The read probe adds six cycles to a write's ownership request when the
-  write's data is already complete, so the ordered write rate at the full
-  build fell from 98.3% to 97.7% of the W bus.
+  write's data is already complete. The ordered write rate still meets its
+  target (97.7% of the W bus at the full build,
+  `make test-top_write_bandwidth_full`).
 - The ordering table (+276.2 ps) and the read tracker (+131.6 ps) alone and
   the whole full build (+328.3 ps) stay below the 333 ps aim at the full
   build, on paths from the link stage and from the device turn (see
@@ -271,17 +275,23 @@ reading, or a point that is not met. The tests that fail are listed in
   full build has not been synthesized on this RTL, `make regress` has four
   failing runs, and a replay can still wait for a younger write (the first
   entry).
-- Layout is not finished. Eight of the eleven units passed `make pnr-<unit>`
-  with the present RTL and unit budgets (Measured results). The write and
-  read trackers did not route in three attempts each with the SDC before
-  the budgets, the last ones failing in global routing (write tracker, 395
-  overflows after its clock tree step had added 2,952 hold buffers) and at
-  the clock tree step (read tracker, a dummy load that detailed placement
-  could not place), and they have not been tried with the budgets. The
-  ordering table passed with the SDC before the budgets on earlier RTL and
-  has not been laid out since the read probe changed it. The laid-out units
-  have not been assembled, so no timing of the paths between units after
-  layout exists (see Microarchitecture, section Known limitations).
+- Layout is not finished. Six of the eleven units passed `make pnr-<unit>`
+  with the present RTL and unit budgets (Measured results). The APB
+  registers and the snoop engine passed with the budgets before f7abd4b on
+  the same unit RTL and have not been laid out with the present ones. The
+  write and read trackers did not route in three attempts each with the SDC
+  before the budgets, the last ones failing in global routing (write
+  tracker, 395 overflows after its clock tree step had added 2,952 hold
+  buffers) and at the clock tree step (read tracker, a dummy load that
+  detailed placement could not place), and they have not been tried with the
+  budgets. Their best figures are from the second attempts on the tracker
+  RTL of 8dcd7d7, stopped in the first detailed routing pass: after global
+  routing the write tracker had +277.6 ps setup and -4.2 ps hold, the read
+  tracker +253.2 ps and +14.8 ps. The ordering table passed with the SDC
+  before the budgets on earlier RTL and has not been laid out since the read
+  probe changed it. The laid-out units have not been assembled, so no timing
+  of the paths between units after layout exists (see Microarchitecture,
+  section Known limitations).
 - `make regress` at 6b8029c failed 4 of its 324 runs:
   `regress_stress_full_3002`, `_3005`, `_3006` and `_3007` end with at
   most 110 to 127 of the 128 write trackers in use at once, and the stress
@@ -291,8 +301,9 @@ reading, or a point that is not met. The tests that fail are listed in
 - With the unit budgets the write tracker misses the clock alone before
   placement by 20.3 ps at the mid build, from `m_wb_ready` to `m_wb_valid`
   on a path that starts and ends in the fabric port. Every other unit meets
-  it, the snoop engine with +9.3 ps (see Microarchitecture, section Budgets
-  between units).
+  it, the snoop engine with +9.3 ps (`make synth-unit-mid-<unit>` on the
+  RTL of 8c7d688 and the budgets before f7abd4b, not repeated since; see
+  Microarchitecture, section Budgets between units).
 - Hold between units is not met at the register-file macros. A unit run
   does not see the skew between unit trees, and `make sta-mid` finds the
   macro write data of the write tracker, read tracker and reorder unit up
