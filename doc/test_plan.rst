@@ -1192,7 +1192,11 @@ minutes on a shared machine, including the build of the full testbench, and
 all 308 runs passed. At commit 5abe740 one run of 308 failed on the end of
 the test (below), and at commit 84afd5d, with the RTL and testbench of
 0c4b230, all 324 runs of the present list passed in 28 minutes with
-``make -j2 regress``.
+``make -j2 regress``. At commit 6b8029c, after the read probe, ``make -j3
+regress`` took 37 minutes and 4 of the 324 runs failed: the stress runs
+``regress_stress_full_3002``, ``_3005``, ``_3006`` and ``_3007`` ended with
+at most 110 to 127 of the 128 write trackers in use at once, below the
+stress test's goal of all of them. The cause was not traced.
 An earlier run had 4 stress runs short of their own
 stimulus goals (``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
 ``regress_stress_mid_2102``) and 5 atomic_random failures that came from the
@@ -2537,7 +2541,7 @@ pointer (F44) and the relaxed bit loaded at allocation (F45).
 Results
 ~~~~~~~
 
-In the ``.ci/run`` at commit 0c4b230, ``make formal`` passed all 12 proofs and
+In the ``.ci/run`` at commit c4ba523, ``make formal`` passed all 12 proofs and
 caught all 31 planted faults. The table and times below come from earlier
 runs, some of them of single proofs.
 
