@@ -225,6 +225,7 @@ issues). The cells, flops and worst path of each unit are in
 | front end | mid, 40%, padded | 6b8029c | 15,185 | 1,957.2 um2 | 0 | +4.0 ps | +26.3 ps | 0 | 80 min | `make pnr-axi_front` |
 | address map | mid, 40%, padded | 6b8029c | 5,084 | 519.5 um2 | 0 | +12.8 ps | +66.3 ps | 0 | 16 min | `make pnr-addr_map` |
 | maintenance and atomics | mid, 40%, padded | 6b8029c | 3,016 | 429.0 um2 | 0 | +214.8 ps | +32.0 ps | 0 | 30 min | `make pnr-maint_atomic` |
+| snoop engine | mid, 20%, padded | 6b8029c | 7,597 | 897.5 um2 | 0 | +24.7 ps | +39.1 ps | 0 | 28 min | `make pnr-snoop_engine` |
 
 Every row is a run of `make pnr-<unit>` at the mid build (16 write and 32
 read trackers) with the unit budgets of `syn/budgets` as committed in
@@ -275,23 +276,22 @@ reading, or a point that is not met. The tests that fail are listed in
   full build has not been synthesized on this RTL, `make regress` has four
   failing runs, and a replay can still wait for a younger write (the first
   entry).
-- Layout is not finished. Six of the eleven units passed `make pnr-<unit>`
+- Layout is not finished. Seven of the eleven units passed `make pnr-<unit>`
   with the present RTL and unit budgets (Measured results). The APB
-  registers and the snoop engine passed with the budgets before f7abd4b on
-  the same unit RTL and have not been laid out with the present ones. The
-  write and read trackers did not route in three attempts each with the SDC
-  before the budgets, the last ones failing in global routing (write
-  tracker, 395 overflows after its clock tree step had added 2,952 hold
-  buffers) and at the clock tree step (read tracker, a dummy load that
-  detailed placement could not place), and they have not been tried with the
-  budgets. Their best figures are from the second attempts on the tracker
-  RTL of 8dcd7d7, stopped in the first detailed routing pass: after global
-  routing the write tracker had +277.6 ps setup and -4.2 ps hold, the read
-  tracker +253.2 ps and +14.8 ps. The ordering table passed with the SDC
-  before the budgets on earlier RTL and has not been laid out since the read
-  probe changed it. The laid-out units have not been assembled, so no timing
-  of the paths between units after layout exists (see Microarchitecture,
-  section Known limitations).
+  registers passed with the budgets before f7abd4b on the same unit RTL and
+  have not been laid out with the present ones. The write and read trackers
+  did not route in three attempts each with the SDC before the budgets, the
+  last ones failing in global routing (write tracker, 395 overflows after
+  its clock tree step had added 2,952 hold buffers) and at the clock tree
+  step (read tracker, a dummy load that detailed placement could not place),
+  and they have not been tried with the budgets. Their best figures are from
+  the second attempts on the tracker RTL of 8dcd7d7, stopped in the first
+  detailed routing pass: after global routing the write tracker had +277.6
+  ps setup and -4.2 ps hold, the read tracker +253.2 ps and +14.8 ps. The
+  ordering table passed with the SDC before the budgets on earlier RTL and
+  has not been laid out since the read probe changed it. The laid-out units
+  have not been assembled, so no timing of the paths between units after
+  layout exists (see Microarchitecture, section Known limitations).
 - `make regress` at 6b8029c failed 4 of its 324 runs:
   `regress_stress_full_3002`, `_3005`, `_3006` and `_3007` end with at
   most 110 to 127 of the 128 write trackers in use at once, and the stress
