@@ -45,8 +45,8 @@ data, read data, retry, credit grant, completion acknowledgement,
 snoop-invalidate, snoop-share, the snoop answers invalid and released, and
 the write-back that carries ownership. A write asks for ownership, and asks
 again after a release, only when every older read of its line has its read
-data. A retried read does not count as answered. A replay sent after the
-write asked does not stop the write. We assume no ordering on any channel.
+data and, unless the write may commit, is no longer watched. A retried read
+does not count as answered. We assume no ordering on any channel.
 Each tracker has at most one request and one response in flight, and each
 line and agent at most one snoop, answer, write-back and acknowledgement, so
 each message has a dedicated slot and any slot may be delivered next. A second
@@ -123,9 +123,9 @@ Checks
        to it (assertion).
    * - message
      - The home never holds a read of a bridge (H4) behind the grant of a
-       younger write of that bridge. Age is a ghost order, and a replay
-       sent after the write asked is exempt (invariant on a ghost record of
-       the write whose grant made the bridge owner).
+       younger write of that bridge that may not commit yet. Age is a ghost
+       order (invariant on a ghost record of the write whose grant made the
+       bridge owner).
    * - message
      - The home makes no grant, read answer or credit grant wait for a
        message about another line (H12). This is checked by inspection,
@@ -159,7 +159,8 @@ Checks
 Each model also carries ``cover`` statements for the events its checks rely
 on, such as a hold, a release by snoop-share, a replay, a credit grant ahead
 of its retry, a write-back ahead of its acknowledgement, a write that waits
-behind another write for an older read of its line, a snoop that meets the
+behind another write for an older read of its line, a write that may not
+commit waiting while an older read of its line is watched, a snoop that meets the
 commit of its write and a continuation commit. A cover that is not hit
 fails the run.
 
@@ -202,6 +203,12 @@ Message model:
 
 - W0 and W1 on one line, and streams that do not cross. We dropped these
   start states to keep the run well inside five minutes.
+- A write between the read and the younger write of its line. The read's
+  ordering point is W0's commit, which also lets W1 commit, so a replay
+  held behind a younger write that waits in stream order (design review O7)
+  cannot arise. With the watch rule of decision 6 taken out, the model
+  still keeps every invariant and fails only on the cover of that rule.
+  ``top_younger_replay_*`` and ``top_younger_data_edge_*`` check the rule.
 - Retries of W1 and a second retry.
 - A read ahead of both writes on the second bridge, or ahead of a relaxed
   W1.
@@ -248,10 +255,13 @@ Message level:
 #. A write asks for ownership, and asks again after a release, only once
    every read of its line accepted before it has its read data. Otherwise
    the home holds that read (H4) until the write-back, which can wait in
-   stream order behind a write that is younger than the read. A replay
-   that leaves after the write asked does not hold the write back, and the
-   home may then hold the replay until the write-back. Device reads are
-   never replayed, so no device access waits for a held replay.
+   stream order behind a write that is younger than the read. A write that
+   may not commit yet also waits until such a read is no longer watched,
+   because a mark would send a replay at the read's ordering point that the
+   home holds in the same way. A replay can then wait only for the
+   write-back of a write that may commit, which follows its grant. The
+   bridge checks the read before its writes in each step, so a read that
+   settles lets its writes ask in the same step.
 #. The home gives GRANT, GRANT_DATA and CREDIT_GRANT, and answers a read
    request that it does not hold by H4, without waiting for a bridge
    message about another line (H12). The rule above relies on it.

@@ -56,7 +56,6 @@ type
     marked: boolean;
     data: Version;
     floor: Version;           -- ghost, line version when W0 became visible
-    late: array[WriteIndex] of boolean;  -- ghost, replay sent after the write asked
   end;
 
   BridgeState: record
@@ -494,21 +493,24 @@ begin
   return w = 1 | bridge[b].read_first;
 end;
 
+function MayCommit(b: BridgeId; w: WriteIndex): boolean;
+begin
+  return w = 0 | bridge[b].write[w].relaxed | bridge[b].write[0].state = WriteCommitted;
+end;
+
 -- A write must not ask for ownership while an older read of its line is
 -- still waiting for data, because the home would hold that read until the
--- write-back, which may wait in stream order behind other writes.
-function OlderReadAnswered(b: BridgeId; w: WriteIndex): boolean;
+-- write-back, which may wait in stream order behind other writes. A write
+-- that may not commit yet also waits while the answered read is watched,
+-- because a mark would send a replay that the home holds in the same way.
+function OlderReadSettled(b: BridgeId; w: WriteIndex): boolean;
 begin
   alias read: bridge[b].read do
     return !YoungerThanRead(b, w) |
            read.line != bridge[b].write[w].line |
-           read.state = ReadReturned | read.state = ReadDone;
+           read.state = ReadDone |
+           (read.state = ReadReturned & (!read.watched | MayCommit(b, w)));
   end;
-end;
-
-function MayCommit(b: BridgeId; w: WriteIndex): boolean;
-begin
-  return w = 0 | bridge[b].write[w].relaxed | bridge[b].write[0].state = WriteCommitted;
 end;
 
 function RequestOf(full: boolean): RequestKind;
@@ -537,9 +539,6 @@ begin
     SendRequest(b, w, RequestOf(write.full), write.line, credited);
     write.state := WriteRequested;
   end;
-  if !credited & bridge[b].read.state != ReadDone then
-    bridge[b].read.late[w] := false;
-  end;
 end;
 
 procedure SendRead(b: BridgeId; credited: boolean);
@@ -559,20 +558,8 @@ end;
 -- looks the same to the home as a slower channel.
 procedure Advance(b: BridgeId);
 begin
-  for w: WriteIndex do
-    alias write: bridge[b].write[w] do
-      if write.state = WriteWaiting &
-         (w = 0 | write.line != bridge[b].write[0].line |
-          bridge[b].write[0].state = WriteCommitted) then
-        if OlderReadAnswered(b, w) then
-          SendWrite(b, w, false);
-        else
-          cover "write behind another write waits for an older read"
-            bridge[b].read_first & bridge[b].write[0].state != WriteCommitted;
-        end;
-      end;
-    end;
-  end;
+  -- The read goes first, because a write may wait for it to settle, and
+  -- nothing the read does here waits for a write sent here.
   alias read: bridge[b].read do
     if read.state = ReadWaiting &
        (read.line != bridge[b].write[0].line | OrderingPoint(b)) then
@@ -583,11 +570,6 @@ begin
         cover "read replayed" true;
         read.marked := false;
         undefine read.data;
-        for w: WriteIndex do
-          if YoungerThanRead(b, w) & bridge[b].write[w].line = read.line then
-            read.late[w] := bridge[b].write[w].state != WriteWaiting;
-          end;
-        end;
         SendRead(b, false);
       else
         assert read.data >= read.floor "read older than its ordering point";
@@ -595,7 +577,22 @@ begin
         undefine read.data;
         undefine read.watched;
         undefine read.floor;
-        undefine read.late;
+      end;
+    end;
+  end;
+  for w: WriteIndex do
+    alias write: bridge[b].write[w] do
+      if write.state = WriteWaiting &
+         (w = 0 | write.line != bridge[b].write[0].line |
+          bridge[b].write[0].state = WriteCommitted) then
+        if OlderReadSettled(b, w) then
+          SendWrite(b, w, false);
+        else
+          cover "write behind another write waits for an older read"
+            bridge[b].read_first & bridge[b].write[0].state != WriteCommitted;
+          cover "write that may not commit waits for a watched read"
+            bridge[b].read.state = ReadReturned;
+        end;
       end;
     end;
   end;
@@ -795,9 +792,6 @@ begin
     else
       undefine read.floor;
     end;
-    for w: WriteIndex do
-      read.late[w] := false;
-    end;
   end;
   bridge[b].read_first := read_first;
   for t: TrackerIndex do
@@ -912,8 +906,8 @@ cover "request waits for the write-back of its own bridge"
     IsBridge(home[request[b][t].line].owner, b)
   end end;
 
--- A replay sent after the write asked may wait for that write, because the
--- write can already hold its grant when the replay leaves.
+-- A read request, first or replay, that the home would hold behind a
+-- younger write of the same bridge that waits for an older write.
 function HeldBehindYoungerWrite(b: BridgeId): boolean;
 var
   l: LineId;
@@ -927,7 +921,7 @@ begin
     return false;
   end;
   w := home[l].owner_write;
-  return YoungerThanRead(b, w) & !bridge[b].read.late[w];
+  return YoungerThanRead(b, w) & !MayCommit(b, w);
 end;
 
 function GrantedWrites(l: LineId): 0..4;
