@@ -465,9 +465,16 @@ request after a release, only when it holds a pass from the read probe. The
 pass means that no read line of its line that was accepted or allocated
 before it (any ID) is still waiting for its answer. A read counts while its
 read tracker entry may issue (``rt_may_issue``) and its request waits to be
-sent, is at the home or waits on a retry list for its credit grant. A read
-that has timed out counts until its late answer, because a device read keeps
-the device turn until then. An atomic's read tracker and a read that still
+sent, is at the home or waits on a retry list for its credit grant. For a
+write without ``wt_may_commit`` a read also counts after its answer for as
+long as it is watched, because a mark in that time sends a replay at the
+ordering point, and the home would hold that replay behind the write's grant
+until a write-back that waits in stream order. A write with
+``wt_may_commit``, which it keeps until it retires, commits as soon as it is
+granted, so such a replay waits only for its write-back. The probe carries
+the bit of the picked write (``wt_probe_free``). A read that has timed out
+counts until its late answer, because a device read keeps the device turn
+until then. An atomic's read tracker and a read that still
 waits for an older write of its line do not count. The last kind waits for a
 write that the probing write waits for too, so leaving it out keeps the hold
 free of deadlock. Device writes and atomics take no ownership and are never
@@ -512,8 +519,12 @@ p5     write tracker                 the entry sets its pass, or is probed
 
 A pass is kept through a RETRY and its credit grant and is cleared by a
 release and by a new allocation. Probing starts in FILL, so for a full line
-it overlaps the W beats. A replay of a counted read that is sent after the
-pass does not hold the write.
+it overlaps the W beats. A watch starts only when a read's request leaves,
+while the read counts, so after the pass of a write without
+``wt_may_commit`` no read of the line accepted before it can send a replay.
+Waiting for the watch to end is waiting for the read's ordering point, which
+depends only on writes older than the read, so the hold closes no loop of
+waits.
 
 No read accepted or allocated before the write escapes the compare. The
 write is taken in T and has ``wt_may_request`` from T + 2 at the earliest,
@@ -1998,6 +2009,7 @@ Port                        From           Meaning
 ``wt_probe_line``           write tracker  its line
 ``wt_probe_aged``           write tracker  every read accepted before the
                                            write has reached the table
+``wt_probe_free``           write tracker  the write has ``wt_may_commit``
 ``ar_pending_valid``        front end      ARs not yet at the table (active,
                                            two queued, being accepted)
 ``ar_pending_page``         front end      their 4 KB pages
@@ -2005,7 +2017,9 @@ Port                        From           Meaning
                                            cycles before
 ``rt_probe_index``          read tracker   the write tracker of that probe
 ``rt_probe_blocked``        read tracker   a read of the line still waits for
-                                           its answer
+                                           its answer, or, for a write
+                                           without ``wt_probe_free``, is
+                                           still watched
 ``rt_link_valid``           ordering       a read is in the link stage
                             table
 ``rt_link_line``            ordering       its line
@@ -2109,20 +2123,6 @@ error unit drives ``timeout_tick`` to both trackers.
 
 Known limitations
 -----------------
-
-Reads behind younger writes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A write asks for ownership only after the older reads of its line have their
-answers (see Read probe). One case can still leave a read at the home
-behind a younger granted write, which the home holds by H4 until the
-write-back, and that write-back can wait in stream order for other writes of
-its ID:
-
-* A replay of a read that a snoop marked is not waited for by a write that
-  passed its probe before the replay was sent. ``top_younger_replay_*`` and
-  ``top_younger_data_edge_*`` fail on this and are listed in
-  ``dv/known_issues.list``.
 
 Timing aim
 ~~~~~~~~~~

@@ -504,3 +504,17 @@ cases below are the faults found and the fixes taken.
        atomic. Reads accepted before it still reach the table, and there
        are only so many of them, so the atomic is not kept out for good.
      - top_atomic_random_small, _mid and _full
+   * - O7
+     - A write of ID 3 to Z is held at the home, then a read of ID 3 to X is
+       answered while watched, then writes of ID 3 to Y (held) and X. The
+       write of X passes its probe, since the read has its answer, and is
+       granted. A CPU write marks the read, whose replay leaves at its
+       ordering point after Z, and the home holds the replay (H4) behind
+       the write-back of X, which waits in stream order for Y.
+     - high
+     - A write that may not commit yet under its ordering rules also waits
+       while an older read of its line is watched. A write that may commit
+       is granted and written back without waiting in stream order, so a
+       replay held behind it waits only for its write-back.
+     - top_younger_replay_small and _mid, top_younger_data_edge_small and
+       _mid

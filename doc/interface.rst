@@ -303,7 +303,8 @@ For a coherent or non-coherent line the bridge then:
   * every read line of the same line that was accepted before the write, or
     allocated before it, has the answer to its request (READ_DATA or
     COMPLETION), whatever its ID, and including device reads, CLEAN and
-    INVALIDATE but not atomics,
+    INVALIDATE but not atomics, and, unless the write may commit now under
+    every ordering rule, is no longer watched,
   * no unfinished barrier is ahead of the write,
 
 * acknowledges the grant with GRANT_ACK,
@@ -311,10 +312,11 @@ For a coherent or non-coherent line the bridge then:
   for a full mask, WB_PARTIAL otherwise, ``comp`` 0),
 * frees the tracker in the cycle of the commit.
 
-A re-request after a release waits in the same way. Whether a replay of such
-a read holds the write back is free when the replay is sent after the write
-has found these conditions met. A read that has timed out holds writes
-back until its late answer arrives.
+A re-request after a release waits in the same way. A replay of such a read
+sent after the write found these conditions met can reach the home while the
+write holds its grant, and then waits for that write's write-back, which
+follows the grant without waiting in stream order. A read that has timed
+out holds writes back until its late answer arrives.
 
 A line whose strobes are all zero still takes this path with an empty mask.
 The write-back data is the ownership buffer merged over the grant data by the
@@ -1216,7 +1218,9 @@ one line, other ID              allocated first. Otherwise as for a younger
                                 write.
 A read and a younger write to   The write asks for ownership only after the
 one line                        read has its answer, so that answer holds
-                                data from before the write. If the write
+                                data from before the write, and a write
+                                that may not commit yet waits also until
+                                the read is no longer watched. If the write
                                 commits before the read's ordering point,
                                 the read replays and returns the write's
                                 bytes or later data. A read that replays for

@@ -87,6 +87,7 @@ module iocb_read_tracker #(
     wt_probe_index,
     wt_probe_line,
     wt_probe_aged,
+    wt_probe_free,
     ar_pending_valid,
     ar_pending_page,
     rt_probe_valid,
@@ -190,12 +191,14 @@ module iocb_read_tracker #(
   input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   input wire wt_probe_aged;
+  input wire wt_probe_free;  // the write may commit as soon as it is granted
   input wire [PENDING-1:0] ar_pending_valid;  // ARs not yet at the ordering table
   input wire [PENDING*PAGE_WIDTH-1:0] ar_pending_page;
   output wire rt_probe_valid;
   output wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   output wire rt_probe_blocked;
   wire [READ_TRACKERS-1:0] hold_writes;
+  wire [READ_TRACKERS-1:0] hold_waiting_writes;
 
   // REPORT FIELDS
   wire [READ_TRACKERS*ID_WIDTH-1:0] id_flat;
@@ -482,7 +485,8 @@ module iocb_read_tracker #(
           .alloc_tag(alloc_tag_reg[GROUP*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
           .id(id_flat[tracker*ID_WIDTH+:ID_WIDTH]),
           .tag(tag_flat[tracker*IOCB_TAG_WIDTH+:IOCB_TAG_WIDTH]),
-          .hold_writes(hold_writes[tracker])
+          .hold_writes(hold_writes[tracker]),
+          .hold_waiting_writes(hold_waiting_writes[tracker])
       );
 
       assign atomic_mark[tracker] = atomic_valid &
@@ -691,10 +695,12 @@ module iocb_read_tracker #(
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
       .wt_probe_aged(wt_probe_aged),
+      .wt_probe_free(wt_probe_free),
       .ar_pending_valid(ar_pending_valid),
       .ar_pending_page(ar_pending_page),
       .line_flat(rt_line_flat),
       .hold_writes(hold_writes),
+      .hold_waiting_writes(hold_waiting_writes),
       .rt_alloc_valid(rt_alloc_valid),
       .rt_alloc_opcode(rt_alloc_opcode),
       .rt_alloc_line(rt_alloc_line),

@@ -59,7 +59,8 @@ module iocb_read_tracker_entry #(
     alloc_tag,
     id,
     tag,
-    hold_writes
+    hold_writes,
+    hold_waiting_writes
 );
 
   `include "iocb_defs.vh"
@@ -137,6 +138,7 @@ module iocb_read_tracker_entry #(
   output wire [ID_WIDTH-1:0] id;
   output wire [IOCB_TAG_WIDTH-1:0] tag;
   output wire hold_writes;  // writes of the line wait for this read's answer
+  output wire hold_waiting_writes;  // and those that cannot commit at once wait while it is watched
 
   function [IOCB_AXI_RESP_WIDTH-1:0] fabric_resp;
     input [IOCB_FAB_ERROR_WIDTH-1:0] error;
@@ -514,5 +516,13 @@ module iocb_read_tracker_entry #(
   // until then and the home must not hold that answer behind a grant.
   assign hold_writes = may_issue & ~is_atomic &
       ((state_reg == STATE_WAIT) | (state_reg == STATE_PENDING) | (state_reg == STATE_RETRY));
+
+  // A watched read may still be marked and replay at its ordering point,
+  // and the home holds the replay while the bridge owns the line. A write
+  // that may commit as soon as it is granted leaves that hold within its own
+  // commit, but a write that waits for older writes of its list could keep
+  // the replay behind them, so such a write also waits while the read is
+  // watched.
+  assign hold_waiting_writes = may_issue & ~is_atomic & watched_reg;
 
 endmodule

@@ -1,4 +1,5 @@
-// Answer to a write's probe: whether a read of its line still waits for its answer.
+// Answer to a write's probe: whether a read of its line still waits for its
+// answer, or, for a write that cannot commit at once, is still watched.
 module iocb_read_tracker_probe #(
     parameter LINE_ADDR_WIDTH = 42,
     parameter WRITE_TRACKERS  = 128,
@@ -10,10 +11,12 @@ module iocb_read_tracker_probe #(
     wt_probe_index,
     wt_probe_line,
     wt_probe_aged,
+    wt_probe_free,
     ar_pending_valid,
     ar_pending_page,
     line_flat,
     hold_writes,
+    hold_waiting_writes,
     rt_alloc_valid,
     rt_alloc_opcode,
     rt_alloc_line,
@@ -42,10 +45,12 @@ module iocb_read_tracker_probe #(
   input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   input wire wt_probe_aged;  // no read accepted before the write is still to reach the table
+  input wire wt_probe_free;  // the write may commit as soon as it is granted
   input wire [PENDING-1:0] ar_pending_valid;
   input wire [PENDING*PAGE_WIDTH-1:0] ar_pending_page;
   input wire [READ_TRACKERS*LINE_ADDR_WIDTH-1:0] line_flat;
   input wire [READ_TRACKERS-1:0] hold_writes;  // entry without its answer and free to issue
+  input wire [READ_TRACKERS-1:0] hold_waiting_writes;  // entry free to issue and watched
   input wire rt_alloc_valid;
   input wire [IOCB_OPCODE_WIDTH-1:0] rt_alloc_opcode;
   input wire [LINE_ADDR_WIDTH-1:0] rt_alloc_line;
@@ -61,6 +66,7 @@ module iocb_read_tracker_probe #(
   reg probe_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] probe_index_reg;
   wire [PROBE_GROUPS-1:0] group_valid_reg;
+  wire [PROBE_GROUPS-1:0] group_waits_reg;  // the write does not have wt_probe_free
   wire [PROBE_GROUPS*LINE_ADDR_WIDTH-1:0] group_line_reg;
 
   always @(posedge clk) begin
@@ -87,6 +93,17 @@ module iocb_read_tracker_probe #(
           .load(1'b1),
           .d(wt_probe_valid),
           .q(group_valid_reg[group])
+      );
+
+      iocb_copy_reg #(
+          .WIDTH(1),
+          .RESET(0)
+      ) u_waits_copy (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load(wt_probe_valid),
+          .d(~wt_probe_free),
+          .q(group_waits_reg[group])
       );
 
       iocb_copy_reg #(
@@ -175,7 +192,8 @@ module iocb_read_tracker_probe #(
         if (!rst_n) begin
           hit_reg[tracker] <= 1'b0;
         end else begin
-          hit_reg[tracker] <= group_valid_reg[GROUP] & hold_writes[tracker] &
+          hit_reg[tracker] <= group_valid_reg[GROUP] &
+              (hold_writes[tracker] | (hold_waiting_writes[tracker] & group_waits_reg[GROUP])) &
               (line_flat[tracker*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH] ==
                group_line_reg[GROUP*LINE_ADDR_WIDTH+:LINE_ADDR_WIDTH]);
         end

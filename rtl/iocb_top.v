@@ -428,6 +428,7 @@ module iocb_top #(
   wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   wire wt_probe_aged;
+  wire wt_probe_free;
   wire rt_probe_valid;
   wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   wire rt_probe_blocked;
@@ -927,6 +928,7 @@ module iocb_top #(
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
       .wt_probe_aged(wt_probe_aged),
+      .wt_probe_free(wt_probe_free),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked),
@@ -1089,6 +1091,7 @@ module iocb_top #(
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
       .wt_probe_aged(wt_probe_aged),
+      .wt_probe_free(wt_probe_free),
       .ar_pending_valid(read_pending_valid),
       .ar_pending_page(read_pending_page),
       .rt_probe_valid(rt_probe_valid),

@@ -37,6 +37,7 @@ module iocb_write_tracker #(
     wt_probe_index,
     wt_probe_line,
     wt_probe_aged,
+    wt_probe_free,
     rt_probe_valid,
     rt_probe_index,
     rt_probe_blocked,
@@ -153,6 +154,7 @@ module iocb_write_tracker #(
   output wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   output wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   output wire wt_probe_aged;  // every read accepted before the write has reached the table
+  output wire wt_probe_free;  // the write may commit as soon as it is granted
   input wire rt_probe_valid;
   input wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   input wire rt_probe_blocked;
@@ -610,6 +612,7 @@ module iocb_write_tracker #(
       .want(probe_want),
       .line_flat(wt_line_flat),
       .aged(wt_reads_in),
+      .free(wt_may_commit),
       .start_onehot(probe_start),
       .done_onehot(probe_done),
       .pass_onehot(probe_pass),
@@ -617,6 +620,7 @@ module iocb_write_tracker #(
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
       .wt_probe_aged(wt_probe_aged),
+      .wt_probe_free(wt_probe_free),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked)

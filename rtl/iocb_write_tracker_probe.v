@@ -8,6 +8,7 @@ module iocb_write_tracker_probe #(
     want,
     line_flat,
     aged,
+    free,
     start_onehot,
     done_onehot,
     pass_onehot,
@@ -15,6 +16,7 @@ module iocb_write_tracker_probe #(
     wt_probe_index,
     wt_probe_line,
     wt_probe_aged,
+    wt_probe_free,
     rt_probe_valid,
     rt_probe_index,
     rt_probe_blocked
@@ -31,6 +33,7 @@ module iocb_write_tracker_probe #(
   input wire [WRITE_TRACKERS-1:0] want;  // may request, no pass and no probe in flight
   input wire [WRITE_TRACKERS*LINE_ADDR_WIDTH-1:0] line_flat;
   input wire [WRITE_TRACKERS-1:0] aged;  // every read accepted before the write has reached the table
+  input wire [WRITE_TRACKERS-1:0] free;  // the write may commit, which stays so until it retires
   output wire [WRITE_TRACKERS-1:0] start_onehot;
   output wire [WRITE_TRACKERS-1:0] done_onehot;
   output wire [WRITE_TRACKERS-1:0] pass_onehot;
@@ -38,6 +41,7 @@ module iocb_write_tracker_probe #(
   output wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   output wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   output wire wt_probe_aged;
+  output wire wt_probe_free;
   input wire rt_probe_valid;
   input wire [WT_INDEX_WIDTH-1:0] rt_probe_index;
   input wire rt_probe_blocked;
@@ -73,14 +77,17 @@ module iocb_write_tracker_probe #(
   end
 
   wire pick_aged;
+  wire pick_free;
 
   assign pick_aged = |(aged & pick_grant);
+  assign pick_free = |(free & pick_grant);
 
   // PROBE REGISTER
   reg probe_valid_reg;
   reg [WT_INDEX_WIDTH-1:0] probe_index_reg;
   reg [LINE_ADDR_WIDTH-1:0] probe_line_reg;
   reg probe_aged_reg;
+  reg probe_free_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +102,7 @@ module iocb_write_tracker_probe #(
       probe_index_reg <= pick_index;
       probe_line_reg  <= pick_line;
       probe_aged_reg  <= pick_aged;
+      probe_free_reg  <= pick_free;
     end
   end
 
@@ -163,5 +171,6 @@ module iocb_write_tracker_probe #(
   assign wt_probe_index = probe_index_reg;
   assign wt_probe_line = probe_line_reg;
   assign wt_probe_aged = probe_aged_reg;
+  assign wt_probe_free = probe_free_reg;
 
 endmodule

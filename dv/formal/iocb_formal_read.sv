@@ -22,6 +22,7 @@ module iocb_formal_read #(
     wt_probe_index,
     wt_probe_line,
     wt_probe_aged,
+    wt_probe_free,
     ar_pending_valid,
     ar_pending_page,
     rt_alloc_order_point,
@@ -86,6 +87,7 @@ module iocb_formal_read #(
   input wire [WT_INDEX_WIDTH-1:0] wt_probe_index;
   input wire [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   input wire wt_probe_aged;
+  input wire wt_probe_free;
   input wire [3:0] ar_pending_valid;
   input wire [4*PAGE_WIDTH-1:0] ar_pending_page;
   input wire rt_alloc_order_point;
@@ -266,6 +268,7 @@ module iocb_formal_read #(
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
       .wt_probe_aged(wt_probe_aged),
+      .wt_probe_free(wt_probe_free),
       .ar_pending_valid(ar_pending_valid),
       .ar_pending_page(ar_pending_page),
       .rt_probe_valid(rt_probe_valid),

@@ -133,6 +133,7 @@ module tb_write_tracker #(
   logic [WT_INDEX_WIDTH-1:0] wt_probe_index;
   logic [LINE_ADDR_WIDTH-1:0] wt_probe_line;
   logic wt_probe_aged;
+  logic wt_probe_free;
   logic rt_probe_valid;
   logic [WT_INDEX_WIDTH-1:0] rt_probe_index;
   logic rt_probe_blocked;
@@ -237,6 +238,7 @@ module tb_write_tracker #(
       .wt_probe_index(wt_probe_index),
       .wt_probe_line(wt_probe_line),
       .wt_probe_aged(wt_probe_aged),
+      .wt_probe_free(wt_probe_free),
       .rt_probe_valid(rt_probe_valid),
       .rt_probe_index(rt_probe_index),
       .rt_probe_blocked(rt_probe_blocked),
