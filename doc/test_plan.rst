@@ -409,8 +409,8 @@ Tests
        write. The read must send READ_WATCHED and one READ_ONCE after Z's
        write-back, end within the read bound of that write-back and return
        the last READ_DATA, which must hold the CPU's line. The snoop must be
-       answered SNOOP_INVALID, because the write of X holds no grant. Both
-       builds fail (see the known issues).
+       answered SNOOP_INVALID, because the write of X holds no grant, which
+       it may ask for only after the read's ordering point.
    * - snoop at the data of a read before a younger write
      - top_younger_data_edge_small, _mid
      - as the replay case with an SNP_INVALIDATE from the home in place of
@@ -418,8 +418,7 @@ Tests
        read's first READ_DATA, each offset tried up to three times. The read
        was sent before the snoop, so it must replay once in every case, with
        the same checks as the replay case and the line unchanged. An offset
-       that is never reached fails the test. Both builds fail (see the known
-       issues).
+       that is never reached fails the test.
    * - reads of one line, then a write
      - top_younger_many_reads_small, _mid
      - reads of line X from IDs 3, 4, 3 and 5, then, once all four requests
@@ -1007,7 +1006,10 @@ Tests
      - As above, with a younger write of Y in the stream. The CPU first reads
        Y, which releases that write through SNP_SHARE and takes the bridge
        off the sharers, and then writes Y without a snoop. The read of Y must
-       still replay. The test fails if no SNP_SHARE released a write.
+       still replay. The test fails if no SNP_SHARE released a write. The CPU
+       waits for the bridge to hold Y for up to 600 cycles in half of the
+       rounds and up to 0 to 100 cycles in the others, because in an ordered
+       round that write asks for Y only after the read's ordering point.
    * - top_order_cpu_writers_small, _mid
      - Three ordered token streams with observers, while both CPUs write the
        other bytes of the same lines (half of them left dirty) and steal
@@ -1556,6 +1558,13 @@ listed now:
   reserved credits, and both queues drain in commit order at one message per
   cycle. We found no way for the home to stall the normal queue from the
   ports.
+* ``mark_by_release``, a snoop that releases a write and marks a watched
+  read. A write is released only while it may not commit, and such a write
+  asks for ownership only after every older read of its line has passed its
+  ordering point, while younger reads of the line wait for its commit. So no
+  read of the released write's line is watched. The snoop engine still marks
+  on a release, as the Interface specification says, and nothing reaches
+  that case from the ports.
 
 Periphery at the top level
 --------------------------
@@ -2787,9 +2796,6 @@ Not covered yet
   (``wt_reads_in``). The page compare with the ARs still in the front end
   is covered by ``top_read_burst_younger_own_small`` and ``_mid``, and no
   proof includes the front end.
-* A replay sent after a younger write of its line passed its probe can be
-  held at the home behind that write's write-back
-  (``top_younger_replay_*``, ``top_younger_data_edge_*``, known issues).
 * The slot-order wait of the old snoop engine, a parked snoop answered after
   24 cycles, was found by a deeper bounded run of the snoops task and is
   reproduced by ``snoop_engine_directed_small``, but by no top-level test.
@@ -2837,4 +2843,4 @@ Not covered yet
 * The home of the Murphi message model always waits for GRANT_ACK before a
   snoop, so the case in which the write-back ends that wait (H3) is checked
   only at the top level (Protocol models, section Decisions).
-* The two cover points listed in ``dv/coverage_exclusions`` are never hit.
+* The three cover points listed in ``dv/coverage_exclusions`` are never hit.

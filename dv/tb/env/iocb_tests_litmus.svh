@@ -102,8 +102,11 @@ class iocb_test_litmus extends iocb_order_test;
     bit         held;
 
     env.wait_cycles(int'($urandom_range(60, 0)));
+    // An ordered stream's younger write of Y may take Y only after the read
+    // of Y has passed its ordering point, so in half of the rounds the CPU
+    // waits only briefly for it and may still find X old.
     if (share_release) begin
-      wait_bridge_holds(y_line, 600, held);
+      wait_bridge_holds(y_line, chance(50) ? 600 : int'($urandom_range(100, 0)), held);
       env.wait_cycles(int'($urandom_range(6, 0)));
       cpu.read_line(y_line, data);
     end

@@ -51,7 +51,9 @@ tiling. The top module is `iocb_top`. Software sees the block through
 - A write asks for ownership of a line only after every read of that line
   accepted or allocated before it has its answer, checked by a probe of the
   read trackers, so the home never holds an older read behind a younger
-  write's grant.
+  write's grant. A write that may not commit yet also waits while such a
+  read is still watched, so a replay never waits at the home for a write
+  that waits in stream order.
 - Snoops with hold, release and miss, parked held snoops (several on one
   write, answered oldest first), reserved data and response credits, and
   replay marks on watched reads.
@@ -256,12 +258,6 @@ Each line is a missing feature, a gap in the tests, a weakness found by
 reading, or a point that is not met. The tests that fail are listed in
 `dv/known_issues.list` and reported as KNOWN by `make test`.
 
-- A replay can still wait for a write accepted after its read, against the
-  specification. A write that passed its read probe before a marked read
-  sent its replay may be granted first, and the home then holds the replay
-  (H4) until that write is written back, which can wait in stream order
-  (`top_younger_replay_*`, `top_younger_data_edge_*`, see Microarchitecture,
-  section Known limitations).
 - The read probe adds six cycles to a write's ownership request when the
   write's data is already complete. The ordered write rate still meets its
   target (97.7% of the W bus at the full build,
@@ -273,9 +269,8 @@ reading, or a point that is not met. The tests that fail are listed in
   the RTL before the read probe, the B wait for the last W beat and the R
   port's poison choice, and the full build has not been synthesized since.
 - There is no release 1.0. Layout is not finished (the next entry), the
-  full build has not been synthesized on this RTL, `make regress` has four
-  failing runs, and a replay can still wait for a younger write (the first
-  entry).
+  full build has not been synthesized on this RTL, and `make regress` has
+  four failing runs.
 - Layout is not finished. Seven of the eleven units passed `make pnr-<unit>`
   with the present RTL and unit budgets (Measured results). The APB
   registers passed with the budgets before f7abd4b on the same unit RTL and
@@ -346,9 +341,11 @@ reading, or a point that is not met. The tests that fail are listed in
 - 18 of the 30 mutants are in control logic, not half, because a draw of one
   row always takes a control line (see Verification plan, section Not
   covered yet).
-- Two cover points are listed in `dv/coverage_exclusions`, because
-  `snoop_miss_drain` is masked by the busy flag and can never count, and no
-  test fills the normal write-back queue (`writeback_queue_full`).
+- Three cover points are listed in `dv/coverage_exclusions`, because
+  `snoop_miss_drain` is masked by the busy flag and can never count, no
+  test fills the normal write-back queue (`writeback_queue_full`), and no
+  watched read of a released write's line can exist, since such a write asks
+  for ownership only after those reads' ordering points (`mark_by_release`).
 - An atomic counts as committed at its timeout, so a home that answers after
   TIMEOUT may perform it after a younger write to the same line. TIMEOUT must
   be set above every home's atomic latency.
