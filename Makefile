@@ -335,7 +335,9 @@ gate-reset: gate-netlist
 # The pins must fit along the die edge, about ten per micron, so the snoop
 # engine (2,224 pins) and fabric port (3,537) are laid out at lower
 # utilization than 40%. The error unit has 610 pins since it lost the
-# per-tracker vectors. The top has no row, because it holds only the wiring
+# per-tracker vectors. The write and read trackers are laid out at 30%,
+# because at 40% global routing of the write tracker overflowed and the
+# read tracker's clock tree step could not place a dummy load. The top has no row, because it holds only the wiring
 # between units.
 PNR_UNITS := \
 	maint_atomic:mid:16:32:40 \
@@ -346,9 +348,9 @@ PNR_UNITS := \
 	fabric_port:mid:16:32:20 \
 	axi_front:mid:16:32:40 \
 	resp_rob:mid:16:32:40 \
-	read_tracker:mid:16:32:40 \
+	read_tracker:mid:16:32:30 \
 	order_table:mid:16:32:40 \
-	write_tracker:mid:16:32:40
+	write_tracker:mid:16:32:30
 PNR_CORES ?= 2
 PNR_NAMES := $(foreach row,$(PNR_UNITS),$(word 1,$(subst :, ,$(row))))
 PNR_TARGETS := $(addprefix pnr-,$(PNR_NAMES))
