@@ -171,7 +171,7 @@ Results
 --deadlock-detection stuck``, compiles it with ``-O2 -mcx16`` and fails on
 any error, violated property or missed cover. The run below used rumur
 v2025.02.02 on a shared machine with two verifier threads. The full target
-took 3 minutes 21 seconds including generation and compilation.
+took 2 minutes 14 seconds including generation and compilation.
 
 .. list-table::
    :header-rows: 1
@@ -182,14 +182,14 @@ took 3 minutes 21 seconds including generation and compilation.
      - Time
      - Result
    * - ``iocb_protocol.m``
-     - 1,233,330
-     - 4,450,855
-     - 75 s
+     - 517,676
+     - 1,776,028
+     - 26 s
      - no error
    * - ``iocb_pipeline.m``
      - 1,514,440
      - 6,168,978
-     - 102 s
+     - 86 s
      - no error
 
 The longest snoop answer in the pipeline model takes 4 cycles at depth 2
