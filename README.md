@@ -125,7 +125,7 @@ coverage passed. The commits after it change documents only.
 
 These targets run outside CI:
 
-- `make model` checks the two Murphi protocol models in about four minutes
+- `make model` checks the two Murphi protocol models in about two minutes
   (see Protocol models, section Results).
 - `make regress` runs the 324 runs of `dv/regress.list` and ends with
   `N passed, N failed`. The stress, random, litmus, atomic random, CPU
