@@ -1115,7 +1115,8 @@ The traffic runs in phases of a random number of bursts. Each phase draws:
   the trackers. In these fill phases the home answers nothing on the filled
   lane until every tracker of that lane has an open transaction, or for at
   most 3,000 cycles, and it retries the first request of the phase on that
-  lane and 2% to 10% of all requests.
+  lane and 2% to 10% of all requests. A fill phase lasts until that hold
+  has ended, even when the master has already queued all its bursts.
 
 A tracker counts towards the occupancy goal only while its transaction is
 open at the home, so the phases of reads only or writes only leave out what
@@ -1198,7 +1199,11 @@ the test (below), and at commit 84afd5d, with the RTL and testbench of
 regress`` took 37 minutes and 4 of the 324 runs failed: the stress runs
 ``regress_stress_full_3002``, ``_3005``, ``_3006`` and ``_3007`` ended with
 at most 110 to 127 of the 128 write trackers in use at once, below the
-stress test's goal of all of them. The cause was not traced.
+stress test's goal of all of them. In ``_3002`` the phase of writes only
+ended, and with it the home's hold, once the master had queued the phase's
+bursts, before the last trackers had asked for ownership, and the read
+probe's few cycles per request made that more likely. Fill phases now last
+until the hold ends, and with that change the four seeds pass.
 An earlier run had 4 stress runs short of their own
 stimulus goals (``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
 ``regress_stress_mid_2102``) and 5 atomic_random failures that came from the

@@ -204,13 +204,16 @@ class iocb_test_stress extends iocb_test;
   endfunction
 
   // A phase lasts for a number of bursts, because the builds run at very
-  // different rates.
+  // different rates. A phase that fills the trackers also lasts until the
+  // home's fill hold has ended, because the master may take every burst of
+  // the phase into its queue before the last trackers have asked.
   task phase_driver();
     while (!generators_done) begin
       int phase_end;
       new_phase();
       phase_end = sent + phase_bursts;
-      while (!generators_done && sent < phase_end) @(posedge env.axi_vif.clk);
+      while (!generators_done && (sent < phase_end || env.home.fill_hold_lane >= 0))
+        @(posedge env.axi_vif.clk);
     end
   endtask
 
