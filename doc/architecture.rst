@@ -1593,9 +1593,9 @@ unit no longer has is skipped, and a port without a budget gets the block
 budget. A unit synthesized alone at another build gets the budgets of the
 port bits that the mid build has.
 
-Each unit was synthesized alone at the mid build with these budgets
-(``make synth-unit-mid-<unit>``, RTL of 8c7d688) and timed at WC before
-placement:
+Each unit was synthesized alone at the mid build with the budgets of
+f7abd4b (``make synth-unit-mid-<unit>``, commit 43b09bb) and timed at WC
+before placement:
 
 .. list-table:: Units alone with the unit budgets, mid build, ASAP7 slow corner, 2.222 ns
    :header-rows: 1
@@ -1607,56 +1607,59 @@ placement:
      - Slack (ps)
    * - address map
      - 4,111
-     - ``aw_addr[30]`` to ``aw_type[1]``
-     - +72.1
+     - ``ar_addr[26]`` to ``ar_type[1]``
+     - +106.8
    * - APB registers
      - 4,794
-     - ``regions_reg[363]`` to ``cfg_regions[363]``
-     - +267.7
+     - ``regions_reg[291]`` to ``cfg_regions[291]``
+     - +289.7
    * - front end
-     - 14,251
-     - ``s_axi_awaddr[31]`` to ``aw_map_addr[31]``
-     - +53.2
+     - 14,624
+     - ``u_aw_split/line_stamp_reg[6]`` to ``m_rline_hold``
+     - -63.2
    * - error unit
-     - 2,998
-     - ``log_clear`` to ``log_addr_reg[11]``
+     - 3,110
+     - ``log_clear`` to ``log_addr_reg[0]``
      - +434.3
    * - fabric port
-     - 12,088
+     - 12,162
      - ``s_wb_valid`` to ``atomic_sent_valid``
-     - +73.3
+     - +119.1
    * - maintenance and atomics
      - 2,926
      - ``wt_retire_valid`` to ``rt_go_index_reg[1]``
-     - +252.7
+     - +273.7
    * - ordering table
-     - 43,481
-     - ``s_wkey_rtype[0]`` to ``wkey_rtype_reg[0]``
-     - +123.1
+     - 44,317
+     - ``s_wkey_rtype[1]`` to ``wkey_rtype_reg[1]``
+     - +118.9
    * - read tracker
-     - 28,358
-     - ``atomic_sent_valid`` to ``g_tracker[10].u_entry/state_reg[0]``
-     - +144.6
+     - 31,247
+     - ``atomic_sent_valid`` to ``g_tracker[13].u_entry/state_reg[0]``
+     - +134.4
    * - reorder unit
-     - 21,483
-     - ``u_bresp/u_free_list/head_valid_reg`` to ``s_bburst_ready``
-     - +265.2
+     - 21,767
+     - ``rt_ready[21]`` to ``rdata_read_valid``
+     - +238.0
    * - snoop engine
      - 4,888
      - ``wt_commit_valid`` to ``snp_hold_valid``
-     - +9.3
+     - +13.3
    * - write tracker
-     - 37,930
+     - 39,101
      - ``m_wb_ready`` to ``m_wb_valid``
-     - -20.3
+     - -52.5
 
-The write tracker misses by 20.3 ps on the path from ``m_wb_ready`` to
-``m_wb_valid``, which starts at a flop of the fabric port and ends at its
-dispatch error counter (+493.4 ps in the whole netlist with the allowance).
-The budgets of these two ports are set by other paths through them, so the
-split does not give the write tracker its share of this one, and its run is
-also charged the skew at ``m_wb_ready``. The snoop engine's hold check has
-the least slack of the units that meet the clock.
+Two units miss. The write tracker misses by 52.5 ps on the path from
+``m_wb_ready`` to ``m_wb_valid``, which starts at a flop of the fabric port
+and ends at its dispatch error counter. The budgets of these two ports are
+set by other paths through them, so the split does not give the write
+tracker its share of this one, and its run is also charged the skew at
+``m_wb_ready``. The front end misses by 63.2 ps on the path from the stamp
+of its AW split to ``m_rline_hold``, the hold of reads accepted after a
+waiting atomic, which came after the budgets. The front end's layout with
+the same budgets met setup with +4.0 ps (README, layout table). The snoop
+engine has the least slack of the units that meet the clock.
 
 The other delays are the same for every unit:
 
@@ -2148,31 +2151,34 @@ Layout status
 ~~~~~~~~~~~~~
 
 With the unit budgets of the present SDC, the units listed in the README's
-layout table passed ``make pnr-<unit>`` at the mid build. The ordering table
-passed with the SDC before the budgets, on RTL before the read probe (46,257
-cells, +445.2 ps setup at WC, +23.4 ps hold), and has not been laid out
-since. The write and read trackers, which hold the register-file macros,
-did not route in three attempts each, all with the SDC before the budgets,
-and have not been tried with the budgets. The laid-out units have not been
-assembled, so the paths between units have not been timed after layout.
+layout table passed ``make pnr-<unit>`` at the mid build. The write tracker,
+read tracker and ordering table did not complete a layout with them, and
+the laid-out units have not been assembled, so the paths between units have
+not been timed after layout.
 
-* The second attempts (tracker RTL of 8dcd7d7) passed the clock tree step
-  and global routing and were stopped in their first detailed routing
-  pass, the write tracker when its router reached 11.8 GB beside other runs,
-  the read tracker at the end of the time given to the runs. The write
-  tracker then had -4.2 ps of hold at BC on a macro's write data pin.
-* The third attempts, on the present RTL with hold repaired to 20 ps, did
-  not reach detailed routing. The write tracker's clock tree step repaired
-  hold to +20.0 ps, and its global routing then ended with 395 overflows,
-  259 of them on M6. The read tracker's clock
-  tree step failed because detailed placement could not place one of the
-  210 dummy loads that balance its tree (DPL-0036).
+* The write tracker, which holds 17 register-file macros, did not pass
+  global routing. At 40% it ended with 562 overflows, 366 of them on M6,
+  after its clock tree step had added 2,547 hold buffers, and at 30% with
+  1,330, 913 on M6. Lower utilization did not help, so the congestion sits
+  at the macros, above which the routes must climb. A macro halo of 10 um
+  at 40% left no room for the cells in macro placement. Three earlier
+  attempts with the SDC before the budgets failed as well, the second
+  after global routing with +277.6 ps setup and -4.2 ps hold at BC on a
+  macro's write data pin.
+* The read tracker at 30% passed its clock tree step and global routing
+  (+9.0 ps setup), and its detailed routing left 13,175 violations after
+  the first pass of 56 minutes. The run was stopped in the second pass.
+  At 40% its clock tree step had failed, because detailed placement could
+  not place one of the dummy loads that balance its tree (DPL-0036).
+* The ordering table passed global routing at 40% without overflow and with
+  +51.4 ps setup. Its detailed router needs about 14 GB and was ended for
+  memory beside the other runs.
 
 Both trackers are laid out without cell padding, because with padding the
 write tracker's placement could not place its port buffers (see Run time).
-The next attempt should lower their utilization below 40% and give the
-macros a wider halo, so that the congestion around the macros and the
-placement of the clock tree cells both have room. That was not tried.
+The next attempts should place the write tracker's macros by hand in rows
+with routing channels between them, and give the read tracker's detailed
+routing its full run time.
 
 Mixed traffic
 ~~~~~~~~~~~~~

@@ -1203,7 +1203,9 @@ stress test's goal of all of them. In ``_3002`` the phase of writes only
 ended, and with it the home's hold, once the master had queued the phase's
 bursts, before the last trackers had asked for ownership, and the read
 probe's few cycles per request made that more likely. Fill phases now last
-until the hold ends, and with that change the four seeds pass.
+until the hold ends. At commit 9de6514, with that change and the read
+probe's watch rule, ``make -j3 regress`` took 28 minutes on a shared
+machine and all 324 runs passed.
 An earlier run had 4 stress runs short of their own
 stimulus goals (``regress_stress_full_3003``, ``_3006`` and ``_3008`` and
 ``regress_stress_mid_2102``) and 5 atomic_random failures that came from the

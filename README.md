@@ -206,18 +206,16 @@ Verification plan, section Formal proofs.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Commit | Cells | Area | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|
-| mid build (ABC speed script) | daa33be | 182,895 | 30,835 um2 | 27 fakeregfile_64x64 | +530.2 ps | `make synth-mid` |
-| small build (ABC speed script) | 6b8029c | 108,681 | 20,696 um2 | 26 fakeregfile_64x64 | +430.4 ps | `make synth-small` |
+| mid build (ABC speed script) | 43b09bb | 183,395 | 30,878 um2 | 27 fakeregfile_64x64 | +530.2 ps | `make synth-mid` |
+| small build (ABC speed script) | 43b09bb | 108,867 | 20,718 um2 | 26 fakeregfile_64x64 | +430.4 ps | `make synth-small` |
 
-The RTL has changed since daa33be only in the front end's hold of read
-bursts behind a waiting atomic (6b8029c) and in the read probe's aged input
-(3426b04). The full build has not been synthesized on this RTL (see Known
-issues). The cells, flops and worst path of each unit are in
+The full build has not been synthesized on this RTL (see Known issues). The
+cells, flops and worst path of each unit are in
 `build/synth/<build>/report.txt`.
 
 | Timing between units, wire and skew allowance, before placement | Commit | Worst setup (WC) | Worst hold (BC) | Measured by |
 |---|---|---|---|---|
-| units-kept mid netlist of the `make synth-mid` row | daa33be | +254.4 ps, address map to front end | -41.0 ps, front end to write tracker | `make sta-mid` |
+| units-kept mid netlist of the `make synth-mid` row | 43b09bb | +254.4 ps, address map to front end | -41.0 ps, front end to write tracker | `make sta-mid` |
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | Commit | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -228,20 +226,21 @@ issues). The cells, flops and worst path of each unit are in
 | address map | mid, 40%, padded | 6b8029c | 5,084 | 519.5 um2 | 0 | +12.8 ps | +66.3 ps | 0 | 16 min | `make pnr-addr_map` |
 | maintenance and atomics | mid, 40%, padded | 6b8029c | 3,016 | 429.0 um2 | 0 | +214.8 ps | +32.0 ps | 0 | 30 min | `make pnr-maint_atomic` |
 | snoop engine | mid, 20%, padded | 6b8029c | 7,597 | 897.5 um2 | 0 | +24.7 ps | +39.1 ps | 0 | 28 min | `make pnr-snoop_engine` |
+| APB registers | mid, 40%, padded | 4422927 | 5,939 | 726.3 um2 | 0 | +215.4 ps | +30.6 ps | 0 | 28 min | `make pnr-apb_regs` |
 
 Every row is a run of `make pnr-<unit>` at the mid build (16 write and 32
 read trackers) with the unit budgets of `syn/budgets` as committed in
-f7abd4b, and passed `syn/pnr_report.sh`. The hold figure is the worst over
-both corners. Run times are the flow's own, with two threads on a machine
-shared with the `.ci/run` and the other layout runs. The write tracker,
-read tracker and ordering table have not been laid out on this RTL and
-SDC, and the laid-out units have not been timed together (see Known
-issues).
+f7abd4b, and passed `syn/pnr_report.sh`. The RTL of these eight units has
+not changed since the commit given. The hold figure is the worst over both
+corners. Run times are the flow's own, with two threads on a machine shared
+with test runs and the other layout runs. The write tracker, read tracker
+and ordering table did not complete a layout on this RTL and SDC, and the
+laid-out units have not been timed together (see Known issues).
 
 | Gate-level check, small build netlist | Commit | Result | Measured by |
 |---|---|---|---|
-| `top_random_small` at seed 3 on the netlist | 6b8029c | passes (17,451 cycles) | `make gate-test` |
-| From X in Icarus, every control output known after reset | 6b8029c netlist, testbench of aafcdd4 | passes (2,121 cycles) | `make gate-reset` |
+| `top_random_small` at seed 3 on the netlist | 43b09bb | passes (17,451 cycles) | `make gate-test` |
+| From X in Icarus, every control output known after reset | 43b09bb | passes (2,121 cycles) | `make gate-reset` |
 
 The gate-level runs used the netlist of the `make synth-small` row above,
 with the project's own models of the macros. Every output is gated with
@@ -249,8 +248,8 @@ with the project's own models of the macros. Every output is gated with
 any clock edge, to see that the flops start unknown through the gates, and
 then requires `irq` low with `rst_n` low.
 
-`make regress` ran its 324 runs at 6b8029c in 37 minutes with three jobs:
-320 passed and 4 failed (see Known issues).
+`make regress` ran its 324 runs at 9de6514 in 28 minutes with three jobs,
+and all 324 passed.
 
 ## Known issues
 
@@ -268,37 +267,42 @@ reading, or a point that is not met. The tests that fail are listed in
   Microarchitecture, section Known limitations). These figures are from
   the RTL before the read probe, the B wait for the last W beat and the R
   port's poison choice, and the full build has not been synthesized since.
-- There is no release 1.0. Layout is not finished (the next entry), the
-  full build has not been synthesized on this RTL, and `make regress` has
-  four failing runs.
-- Layout is not finished. Seven of the eleven units passed `make pnr-<unit>`
-  with the present RTL and unit budgets (Measured results). The APB
-  registers passed with the budgets before f7abd4b on the same unit RTL and
-  have not been laid out with the present ones. The write and read trackers
-  did not route in three attempts each with the SDC before the budgets, the
-  last ones failing in global routing (write tracker, 395 overflows after
-  its clock tree step had added 2,952 hold buffers) and at the clock tree
-  step (read tracker, a dummy load that detailed placement could not place),
-  and they have not been tried with the budgets. Their best figures are from
-  the second attempts on the tracker RTL of 8dcd7d7, stopped in the first
-  detailed routing pass: after global routing the write tracker had +277.6
-  ps setup and -4.2 ps hold, the read tracker +253.2 ps and +14.8 ps. The
-  ordering table passed with the SDC before the budgets on earlier RTL and
-  has not been laid out since the read probe changed it. The laid-out units
-  have not been assembled, so no timing of the paths between units after
-  layout exists (see Microarchitecture, section Known limitations).
-- `make regress` at 6b8029c failed 4 of its 324 runs:
-  `regress_stress_full_3002`, `_3005`, `_3006` and `_3007` end with at
-  most 110 to 127 of the 128 write trackers in use at once, and the stress
-  test requires all of them to be used once. Every transfer of those runs
-  completed and was checked. The cause was not traced; the runs passed
-  before the read probe.
-- With the unit budgets the write tracker misses the clock alone before
-  placement by 20.3 ps at the mid build, from `m_wb_ready` to `m_wb_valid`
-  on a path that starts and ends in the fabric port. Every other unit meets
-  it, the snoop engine with +9.3 ps (`make synth-unit-mid-<unit>` on the
-  RTL of 8c7d688 and the budgets before f7abd4b, not repeated since; see
-  Microarchitecture, section Budgets between units).
+- There is no release 1.0. Layout is not finished (the next entry), and
+  the paths between units have not been timed after layout.
+- Layout is not finished. Eight of the eleven units passed `make
+  pnr-<unit>` with the present RTL and unit budgets (Measured results).
+  - The write tracker did not route in five attempts, three with the SDC
+    before the budgets and two on the present RTL with the budgets. At 40%
+    its global routing ended with 562 overflows, 366 of them on M6, after
+    the clock tree step had added 2,547 hold buffers, and at 30% with 1,330
+    overflows, 913 on M6. A macro halo of 10 um at 40% left no room for the
+    cells in macro placement. Its best figures are from the second attempt
+    on the tracker RTL of 8dcd7d7, stopped in the first detailed routing
+    pass: after global routing +277.6 ps setup and -4.2 ps hold.
+  - The read tracker at 30% (33,497 cells) passed its clock tree step and
+    global routing without overflow, with +9.0 ps setup after global
+    routing. Its first detailed routing pass took 56 minutes and left
+    13,175 violations, and the run was stopped 19 minutes into the second
+    pass, because the passes left would not end within the time given to
+    the runs. Its three attempts at 40% before the budgets failed.
+  - The ordering table at 40% (45,377 cells, RTL unchanged since 4422927)
+    passed global routing without overflow with +51.4 ps setup. Its
+    detailed routing was ended twice for memory: once by the kernel, with
+    the machine short of memory and about 14 GB in the router, and once by us
+    to leave the memory to the read tracker's run.
+  - The laid-out units have not been assembled, so no timing of the paths
+    between units after layout exists (see Microarchitecture, section
+    Known limitations).
+  - The probe's `wt_probe_free` port came after the budgets and takes the
+    default 600 ps in and out in the unit runs. `make sta-mid` times its
+    path in the whole mid netlist with the wire and skew allowance.
+- With the unit budgets two units miss the clock alone before placement at
+  the mid build: the write tracker by 52.5 ps, from `m_wb_ready` to
+  `m_wb_valid` on a path that starts and ends in the fabric port, and the
+  front end by 63.2 ps, into `m_rline_hold`, whose logic came after the
+  budgets. Every other unit meets it, the snoop engine with +13.3 ps (`make
+  synth-unit-mid-<unit>` at 43b09bb; see Microarchitecture, section Budgets
+  between units). The front end's layout with these budgets met setup.
 - Hold between units is not met at the register-file macros. A unit run
   does not see the skew between unit trees, and `make sta-mid` finds the
   macro write data of the write tracker, read tracker and reorder unit up
