@@ -2133,14 +2133,15 @@ Timing aim
 Every unit meets the clock alone at the full build with the ABC speed script
 and every port budgeted 600 ps (``make synth-unit-full-<unit>``), and both
 whole builds meet it. Two units stay below the 333 ps aim alone, the ordering
-table at +276.2 ps and the read tracker at +131.6 ps. The whole full build
-has +328.3 ps with the ABC area script (``make synth-full``), 4.7 ps short of
-the aim, on the path from the write tracker's device turn through its commit
-decision into the maintenance unit's go index. The figures of every unit,
-the cost of the kept unit boundaries, the area script of the whole full
+table at +276.2 ps and the read tracker at +131.6 ps. The figures of every
+unit, the cost of the kept unit boundaries, the area script of the whole full
 build and the ``iocb_copy_reg`` instances are given under Timing at 450 MHz.
-The read probe (see Read probe) came after these runs and has not been
-synthesized.
+The read probe (see Read probe) came after the runs of units alone at the
+full build, and they were not repeated. The whole full build of commit
+43b09bb, with the read probe, has +389.8 ps with the ABC area script
+(``make synth-full``, 1,329,609 cells, 32 minutes), on a path inside the
+write tracker from its device turn into the held queue of its commit
+unit.
 
 The read tracker's worst path takes the device turn (``dev_go_index``)
 through an entry's request, the request picker and its encoder. A copy of
@@ -2156,12 +2157,16 @@ read tracker and ordering table did not complete a layout with them, and
 the laid-out units have not been assembled, so the paths between units have
 not been timed after layout.
 
-* The write tracker, which holds 17 register-file macros, did not pass
-  global routing. At 40% it ended with 562 overflows, 366 of them on M6,
+* The write tracker, which holds 17 register-file macros, did not complete
+  a layout. With a 2 um macro halo its global routing at 40% ended with 562 overflows, 366 of them on M6,
   after its clock tree step had added 2,547 hold buffers, and at 30% with
   1,330, 913 on M6. Lower utilization did not help, so the congestion sits
   at the macros, above which the routes must climb. A macro halo of 10 um
-  at 40% left no room for the cells in macro placement. Three earlier
+  at 40% left no room for the cells in macro placement. With a halo of
+  8 um at 30%, the setting of ``syn/config.mk``, global routing ended
+  without overflow, with -58.3 ps setup on the path from ``m_wb_ready`` to
+  ``m_wb_valid`` (see Budgets between units), and detailed routing did not
+  end within the time given to the run. Three earlier
   attempts with the SDC before the budgets failed as well, the second
   after global routing with +277.6 ps setup and -4.2 ps hold at BC on a
   macro's write data pin.
@@ -2176,9 +2181,9 @@ not been timed after layout.
 
 Both trackers are laid out without cell padding, because with padding the
 write tracker's placement could not place its port buffers (see Run time).
-The next attempts should place the write tracker's macros by hand in rows
-with routing channels between them, and give the read tracker's detailed
-routing its full run time.
+The next attempts should give both trackers' detailed routing its full run
+time, and the write tracker's ``m_wb_ready`` to ``m_wb_valid`` path a
+larger share of its budget.
 
 Mixed traffic
 ~~~~~~~~~~~~~

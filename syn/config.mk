@@ -63,7 +63,10 @@ REGFILES = fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(REGFILES),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(REGFILES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The write tracker's 17 macros need routing channels between them: with a
+# 2 um halo its global routing overflowed on M6 above the macros at 30% and
+# 40% utilization, and with 8 um at 30% it routed without overflow.
+export MACRO_PLACE_HALO = $(if $(filter write_tracker,$(UNIT)),8 8,2 2)
 
 # FLOORPLAN
 # Detailed routing takes most of a unit's run, and spreading the cells does

@@ -208,10 +208,11 @@ Verification plan, section Formal proofs.
 |---|---|---|---|---|---|---|
 | mid build (ABC speed script) | 43b09bb | 183,395 | 30,878 um2 | 27 fakeregfile_64x64 | +530.2 ps | `make synth-mid` |
 | small build (ABC speed script) | 43b09bb | 108,867 | 20,718 um2 | 26 fakeregfile_64x64 | +430.4 ps | `make synth-small` |
+| full build (ABC area script) | 43b09bb | 1,329,609 | 176,680 um2 | 37 fakeregfile_128x64 | +389.8 ps | `make synth-full` |
 
-The full build has not been synthesized on this RTL (see Known issues). The
-cells, flops and worst path of each unit are in
-`build/synth/<build>/report.txt`.
+The full build's worst path runs inside the write tracker, from its device
+turn into the held queue of its commit unit. The cells, flops and worst
+path of each unit are in `build/synth/<build>/report.txt`.
 
 | Timing between units, wire and skew allowance, before placement | Commit | Worst setup (WC) | Worst hold (BC) | Measured by |
 |---|---|---|---|---|
@@ -261,24 +262,27 @@ reading, or a point that is not met. The tests that fail are listed in
   write's data is already complete. The ordered write rate still meets its
   target (97.7% of the W bus at the full build,
   `make test-top_write_bandwidth_full`).
-- The ordering table (+276.2 ps) and the read tracker (+131.6 ps) alone and
-  the whole full build (+328.3 ps) stay below the 333 ps aim at the full
-  build, on paths from the link stage and from the device turn (see
-  Microarchitecture, section Known limitations). These figures are from
-  the RTL before the read probe, the B wait for the last W beat and the R
-  port's poison choice, and the full build has not been synthesized since.
+- The ordering table (+276.2 ps) and the read tracker (+131.6 ps) alone
+  stay below the 333 ps aim at the full build, on paths from the link stage
+  and from the device turn (see Microarchitecture, section Known
+  limitations). These figures are from the RTL before the read probe, the B
+  wait for the last W beat and the R port's poison choice, and the units
+  have not been synthesized alone at the full build since. The whole full
+  build meets the aim with +389.8 ps (`make synth-full` at 43b09bb).
 - There is no release 1.0. Layout is not finished (the next entry), and
   the paths between units have not been timed after layout.
 - Layout is not finished. Eight of the eleven units passed `make
   pnr-<unit>` with the present RTL and unit budgets (Measured results).
-  - The write tracker did not route in five attempts, three with the SDC
-    before the budgets and two on the present RTL with the budgets. At 40%
-    its global routing ended with 562 overflows, 366 of them on M6, after
-    the clock tree step had added 2,547 hold buffers, and at 30% with 1,330
-    overflows, 913 on M6. A macro halo of 10 um at 40% left no room for the
-    cells in macro placement. Its best figures are from the second attempt
-    on the tracker RTL of 8dcd7d7, stopped in the first detailed routing
-    pass: after global routing +277.6 ps setup and -4.2 ps hold.
+  - The write tracker did not complete a layout in six attempts, three with
+    the SDC before the budgets and three on the present RTL with the
+    budgets. At 40% its global routing ended with 562 overflows, 366 of them
+    on M6, after the clock tree step had added 2,547 hold buffers, and at
+    30% with 1,330 overflows, 913 on M6. A macro halo of 10 um at 40% left
+    no room for the cells in macro placement. With an 8 um halo at 30%, the
+    present setting, it passed global routing without overflow (41,504
+    cells), with -58.3 ps setup at WC and no hold violation, and its
+    detailed routing did not end within the time given to the runs. The
+    setup miss is the path from `m_wb_ready` to `m_wb_valid` (below).
   - The read tracker at 30% (33,497 cells) passed its clock tree step and
     global routing without overflow, with +9.0 ps setup after global
     routing. Its first detailed routing pass took 56 minutes and left
