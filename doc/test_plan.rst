@@ -2557,7 +2557,7 @@ pointer (F44) and the relaxed bit loaded at allocation (F45).
 Results
 ~~~~~~~
 
-In the ``.ci/run`` at commit c4ba523, ``make formal`` passed all 12 proofs and
+In the ``.ci/run`` at commit 3b4f3b2, ``make formal`` passed all 12 proofs and
 caught all 31 planted faults. The table and times below come from earlier
 runs, some of them of single proofs.
 
