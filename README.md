@@ -292,8 +292,8 @@ reading, or a point that is not met. The tests that fail are listed in
   - The ordering table at 40% (45,377 cells, RTL unchanged since 4422927)
     passed global routing without overflow with +51.4 ps setup. Its
     detailed routing was ended twice for memory: once by the kernel, with
-    the machine short of memory and about 14 GB in the router, and once by us
-    to leave the memory to the read tracker's run.
+    the machine short of memory and about 14 GB in the router, and once
+    stopped to leave the memory to the read tracker's run.
   - The laid-out units have not been assembled, so no timing of the paths
     between units after layout exists (see Microarchitecture, section
     Known limitations).
