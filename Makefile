@@ -337,8 +337,8 @@ gate-reset: gate-netlist
 # utilization than 40%. The error unit has 610 pins since it lost the
 # per-tracker vectors. The write and read trackers are laid out at 30%,
 # because at 40% global routing of the write tracker overflowed and the
-# read tracker's clock tree step could not place a dummy load. The top has no row, because it holds only the wiring
-# between units.
+# read tracker's clock tree step could not place a dummy load. The top has
+# no row, because it holds only the wiring between units.
 PNR_UNITS := \
 	maint_atomic:mid:16:32:40 \
 	apb_regs:mid:16:32:40 \
