@@ -300,8 +300,8 @@ module iocb_write_tracker_writeback #(
       ((reserved_count == QUEUE_LAST) & ~reserved_push);
 
   // OUTPUT
-  // A normal write-back is offered only in a cycle where the port can take
-  // it. The port's ready depends on m_wb_reserved only, never on valid.
+  // The head stays until the port takes it, because both queues drain in
+  // start order, so valid comes from flops and never waits for ready.
   wire [ENTRY_WIDTH-1:0] out_entry;
   wire head_reserved;
   wire head_normal;
@@ -314,7 +314,7 @@ module iocb_write_tracker_writeback #(
   assign normal_pop = head_normal & m_wb_ready;
   assign order_pop = reserved_pop | normal_pop;
 
-  assign m_wb_valid = head_reserved | (head_normal & m_wb_ready);
+  assign m_wb_valid = head_reserved | head_normal;
   assign m_wb_reserved = order_reserved;
   assign {
     m_wb_opcode,
