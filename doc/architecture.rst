@@ -438,9 +438,9 @@ new one reaches the port, and a held write-back leaving first could
 otherwise spend the last credit above ``SNOOP_DEPTH`` that a queued normal
 write-back was started on. A normal write-back therefore never waits for a
 credit after its commit, and a held one waits at most for the few write-backs
-started before it. A normal write-back raises ``m_wb_valid`` only in a cycle
-where ``m_wb_ready`` is high, because the port's ready depends on
-``m_wb_reserved`` alone. A release discards the grant's data, poison and
+started before it. The head of the order FIFO stays until the port takes
+it, so ``m_wb_valid`` comes from the queues' flops and never waits for
+``m_wb_ready``. A release discards the grant's data, poison and
 error, and the line result and poison come from the grant in effect at
 commit.
 
@@ -1594,8 +1594,8 @@ budget. A unit synthesized alone at another build gets the budgets of the
 port bits that the mid build has.
 
 Each unit was synthesized alone at the mid build with the budgets of
-f7abd4b (``make synth-unit-mid-<unit>``, commit 43b09bb) and timed at WC
-before placement:
+f7abd4b (``make synth-unit-mid-<unit>``, commit 43b09bb, the write tracker
+at 3b7e130) and timed at WC before placement:
 
 .. list-table:: Units alone with the unit budgets, mid build, ASAP7 slow corner, 2.222 ns
    :header-rows: 1
@@ -1646,20 +1646,23 @@ before placement:
      - ``wt_commit_valid`` to ``snp_hold_valid``
      - +13.3
    * - write tracker
-     - 39,101
-     - ``m_wb_ready`` to ``m_wb_valid``
-     - -52.5
+     - 39,104
+     - ``u_writeback`` order FIFO head to ``m_wb_reserved``
+     - +58.0
 
-Two units miss. The write tracker misses by 52.5 ps on the path from
-``m_wb_ready`` to ``m_wb_valid``, which starts at a flop of the fabric port
-and ends at its dispatch error counter. The budgets of these two ports are
-set by other paths through them, so the split does not give the write
-tracker its share of this one, and its run is also charged the skew at
-``m_wb_ready``. The front end misses by 63.2 ps on the path from the stamp
+One unit misses. The front end misses by 63.2 ps on the path from the stamp
 of its AW split to ``m_rline_hold``, the hold of reads accepted after a
 waiting atomic, which came after the budgets. The front end's layout with
 the same budgets met setup with +4.0 ps (README, layout table). The snoop
 engine has the least slack of the units that meet the clock.
+
+At 43b09bb the write tracker missed by 52.5 ps on the path from
+``m_wb_ready`` to ``m_wb_valid``, because a normal write-back was offered
+only in a cycle where the port could take it. That path started and ended
+at flops of the fabric port and crossed the write tracker without a flop,
+and the budgets of its two ports are set by other paths through them. Its
+valid now comes from the queue flops, and the port takes each write-back
+in the same cycle as before.
 
 The other delays are the same for every unit:
 
@@ -1692,9 +1695,8 @@ slack of each pair of units and the worst paths between units to
 layout and every unit takes it from the block pin.
 
 On the units-kept mid netlist of the present RTL (``make synth-mid`` at
-8c7d688) it gives the figures below. Every pair of units meets setup, the
-write tracker's device turn into the maintenance unit (the full build's
-worst path) with +576.1 ps.
+3b7e130) it gives the figures below. Every pair of units meets setup, the
+write tracker's pairs with +606.2 ps or more.
 
 .. list-table:: Paths between units, mid build, before placement
    :header-rows: 1
@@ -1704,22 +1706,22 @@ worst path) with +576.1 ps.
      - Worst slack
      - Path (start to end)
    * - setup at WC
-     - +171.4 ps
-     - ``s_axi_awaddr[31]`` through the AW splitter and the address map into
-       ``u_axi_front/u_aw_split/lines_left_reg[1]``
-   * - hold at BC into flops
-     - +14.5 ps
-     - ``u_write_tracker/u_report/u_protocol_count/count_reg[5]`` to
-       ``u_error_unit/increment_reg[78]``
+     - +254.4 ps
+     - ``s_axi_araddr[18]`` through the AR splitter and the address map into
+       ``u_axi_front/u_ar_split/device_wait_reg``
    * - hold at BC into macros
      - -41.0 ps
      - ``u_axi_front/u_wdata/done_mask_reg[11]`` to a write data pin of the
        write tracker's mask RAM
+   * - hold at BC, pairs that meet it
+     - +2.7 ps
+     - write tracker to read tracker, the least of the pairs without a
+       violation
 
 Every hold violation between units is on the write data of a register-file
 macro, whose library hold time is 50 ps. The write tracker, read tracker and
-reorder unit have 847 such receiving pins below zero, fed by the front end,
-the fabric port and the ordering table. A unit run sees these pins with the
+reorder unit have such receiving pins below zero, fed by the front end, the
+fabric port and the ordering table. A unit run sees these pins with the
 50 ps input assumption and no skew, so its hold repair only adds the unit's
 own margin (``HOLD_SLACK_MARGIN``, 20 ps in the trackers and none in the
 reorder unit). With 50 ps of skew between the trees such a path can still

@@ -206,8 +206,8 @@ Verification plan, section Formal proofs.
 
 | Synthesis, ASAP7 slow corner, 2.222 ns clock, before placement, units kept | Commit | Cells | Area | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|
-| mid build (ABC speed script) | 43b09bb | 183,395 | 30,878 um2 | 27 fakeregfile_64x64 | +530.2 ps | `make synth-mid` |
-| small build (ABC speed script) | 43b09bb | 108,867 | 20,718 um2 | 26 fakeregfile_64x64 | +430.4 ps | `make synth-small` |
+| mid build (ABC speed script) | 3b7e130 | 183,398 | 30,878 um2 | 27 fakeregfile_64x64 | +530.2 ps | `make synth-mid` |
+| small build (ABC speed script) | 3b7e130 | 108,865 | 20,716 um2 | 26 fakeregfile_64x64 | +430.4 ps | `make synth-small` |
 | full build (ABC area script) | 43b09bb | 1,329,609 | 176,680 um2 | 37 fakeregfile_128x64 | +389.8 ps | `make synth-full` |
 
 The full build's worst path runs inside the write tracker, from its device
@@ -216,7 +216,7 @@ path of each unit are in `build/synth/<build>/report.txt`.
 
 | Timing between units, wire and skew allowance, before placement | Commit | Worst setup (WC) | Worst hold (BC) | Measured by |
 |---|---|---|---|---|
-| units-kept mid netlist of the `make synth-mid` row | 43b09bb | +254.4 ps, address map to front end | -41.0 ps, front end to write tracker | `make sta-mid` |
+| units-kept mid netlist of the `make synth-mid` row | 3b7e130 | +254.4 ps, address map to front end | -41.0 ps, front end to write tracker | `make sta-mid` |
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | Commit | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -240,8 +240,8 @@ laid-out units have not been timed together (see Known issues).
 
 | Gate-level check, small build netlist | Commit | Result | Measured by |
 |---|---|---|---|
-| `top_random_small` at seed 3 on the netlist | 43b09bb | passes (17,451 cycles) | `make gate-test` |
-| From X in Icarus, every control output known after reset | 43b09bb | passes (2,121 cycles) | `make gate-reset` |
+| `top_random_small` at seed 3 on the netlist | 3b7e130 | passes (17,451 cycles) | `make gate-test` |
+| From X in Icarus, every control output known after reset | 3b7e130 | passes (2,121 cycles) | `make gate-reset` |
 
 The gate-level runs used the netlist of the `make synth-small` row above,
 with the project's own models of the macros. Every output is gated with
