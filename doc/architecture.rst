@@ -1782,9 +1782,8 @@ tree.
 ``syn/config.mk`` now has the two trackers repair hold to 20 ps
 (``HOLD_SLACK_MARGIN``), so that routing cannot take a macro pin below zero.
 On the write tracker at 034a079 the clock tree step then repaired 1,165
-endpoints with 2,952 buffers to +20.0 ps. That run failed in global routing
-(see Known limitations), so the margin has not been seen through a routed
-layout.
+endpoints with 2,952 buffers to +20.0 ps. The routed write tracker at
+3b7e130 ended with +29.2 ps of hold at BC (README, layout table).
 
 Run time
 ~~~~~~~~
@@ -1817,10 +1816,10 @@ clock tree step. Without padding both steps passed. ``syn/config.mk``
 therefore pads every unit except the write tracker and the read tracker,
 which hold the macros of the small build. The reorder unit has one macro at
 the mid build and passed with the padding. The reorder unit (21,484 cells)
-routed in 55 minutes in all at the mid build. The write and read trackers at
-the mid build were stopped in their first detailed routing pass, the write
-tracker when its router had reached 11.8 GB, so whether a unit of 30,000 to
-40,000 cells with macros routes in reasonable time is still open.
+routed in 55 minutes in all at the mid build. The write tracker at the mid
+build (52,660 cells after the flow's buffers, 17 macros) spent 54 minutes in
+detailed routing with 6 threads, in five passes (11,113, 2,011, 1,373, 10
+and 0 violations), and its run peaked at 20.2 GB. Its whole run took 80 minutes.
 
 The detailed router of the ordering table at the mid build (44,330 cells,
 padded) holds 11 to 15 GB. Its first run was ended by the kernel for want
@@ -2140,8 +2139,8 @@ unit, the cost of the kept unit boundaries, the area script of the whole full
 build and the ``iocb_copy_reg`` instances are given under Timing at 450 MHz.
 The read probe (see Read probe) came after the runs of units alone at the
 full build, and they were not repeated. The whole full build of commit
-43b09bb, with the read probe, has +389.8 ps with the ABC area script
-(``make synth-full``, 1,329,609 cells, 32 minutes), on a path inside the
+029fd95, with the read probe, has +389.8 ps with the ABC area script
+(``make synth-full``, 1,329,900 cells, 27 minutes), on a path inside the
 write tracker from its device turn into the held queue of its commit
 unit.
 
@@ -2153,39 +2152,27 @@ tracker and the maintenance unit, and it was not tried.
 Layout status
 ~~~~~~~~~~~~~
 
-With the unit budgets of the present SDC, the units listed in the README's
-layout table passed ``make pnr-<unit>`` at the mid build. The write tracker,
-read tracker and ordering table did not complete a layout with them, and
-the laid-out units have not been assembled, so the paths between units have
-not been timed after layout.
+Every unit passed ``make pnr-<unit>`` at the mid build with the unit budgets
+of the present SDC (README, layout table). The laid-out units have not been
+assembled, so the paths between units have not been timed after layout.
 
-* The write tracker, which holds 17 register-file macros, did not complete
-  a layout. With a 2 um macro halo its global routing at 40% ended with 562 overflows, 366 of them on M6,
-  after its clock tree step had added 2,547 hold buffers, and at 30% with
-  1,330, 913 on M6. Lower utilization did not help, so the congestion sits
-  at the macros, above which the routes must climb. A macro halo of 10 um
-  at 40% left no room for the cells in macro placement. With a halo of
-  8 um at 30%, the setting of ``syn/config.mk``, global routing ended
-  without overflow, with -58.3 ps setup on the path from ``m_wb_ready`` to
-  ``m_wb_valid`` (see Budgets between units), and detailed routing did not
-  end within the time given to the run. Three earlier
-  attempts with the SDC before the budgets failed as well, the second
-  after global routing with +277.6 ps setup and -4.2 ps hold at BC on a
-  macro's write data pin.
-* The read tracker at 30% passed its clock tree step and global routing
-  (+9.0 ps setup), and its detailed routing left 13,175 violations after
-  the first pass of 56 minutes. The run was stopped in the second pass.
-  At 40% its clock tree step had failed, because detailed placement could
-  not place one of the dummy loads that balance its tree (DPL-0036).
-* The ordering table passed global routing at 40% without overflow and with
-  +51.4 ps setup. Its detailed router needs about 14 GB and was ended for
-  memory beside the other runs.
+The write tracker holds 17 register-file macros, and the routes must climb
+over them. With a 2 um macro halo its global routing overflowed on M6 above
+the macros at 40% and at 30% utilization, and a 10 um halo at 40% left no
+room for the cells in macro placement. With an 8 um halo at 30%, the setting
+of ``syn/config.mk``, it routes without overflow. Its last setup miss was the
+path from ``m_wb_ready`` to ``m_wb_valid`` (see Budgets between units), which
+the RTL no longer has. Its worst setup path after layout runs from
+``wt_alloc_valid`` into a tracker entry.
+
+The read tracker is laid out at 30% as well, because at 40% its clock tree
+step could not place one of the dummy loads that balance its tree
+(DPL-0036). Its detailed routing at 30% took 55 minutes with 6 threads, in
+eight passes from 13,175 violations after the first to none, and its run
+peaked at 16.1 GB.
 
 Both trackers are laid out without cell padding, because with padding the
 write tracker's placement could not place its port buffers (see Run time).
-The next attempts should give both trackers' detailed routing its full run
-time, and the write tracker's ``m_wb_ready`` to ``m_wb_valid`` path a
-larger share of its budget.
 
 Mixed traffic
 ~~~~~~~~~~~~~

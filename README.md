@@ -152,7 +152,10 @@ These targets run outside CI:
   has no run of its own.
   `syn/pnr_report.sh` fails a run on an unrouted net, a DRC violation,
   negative setup or hold slack at WC or BC, or a missing or stale report
-  (see Microarchitecture, section Layout).
+  (see Microarchitecture, section Layout). Each run uses `PNR_CORES`
+  threads, two unless given. The write tracker's run peaked at 20.2 GB
+  with six threads, so the runs go one after the other on a machine of
+  24 GB.
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
   (`gate-test`) and checks in Icarus that the netlist, started from X, leaves
   reset with every control output known (`gate-reset`).
@@ -208,7 +211,7 @@ Verification plan, section Formal proofs.
 |---|---|---|---|---|---|---|
 | mid build (ABC speed script) | 3b7e130 | 183,398 | 30,878 um2 | 27 fakeregfile_64x64 | +530.2 ps | `make synth-mid` |
 | small build (ABC speed script) | 3b7e130 | 108,865 | 20,716 um2 | 26 fakeregfile_64x64 | +430.4 ps | `make synth-small` |
-| full build (ABC area script) | 43b09bb | 1,329,609 | 176,680 um2 | 37 fakeregfile_128x64 | +389.8 ps | `make synth-full` |
+| full build (ABC area script) | 029fd95 | 1,329,900 | 176,701 um2 | 37 fakeregfile_128x64 | +389.8 ps | `make synth-full` |
 
 The full build's worst path runs inside the write tracker, from its device
 turn into the held queue of its commit unit. The cells, flops and worst
@@ -228,15 +231,20 @@ path of each unit are in `build/synth/<build>/report.txt`.
 | maintenance and atomics | mid, 40%, padded | 6b8029c | 3,016 | 429.0 um2 | 0 | +214.8 ps | +32.0 ps | 0 | 30 min | `make pnr-maint_atomic` |
 | snoop engine | mid, 20%, padded | 6b8029c | 7,597 | 897.5 um2 | 0 | +24.7 ps | +39.1 ps | 0 | 28 min | `make pnr-snoop_engine` |
 | APB registers | mid, 40%, padded | 4422927 | 5,939 | 726.3 um2 | 0 | +215.4 ps | +30.6 ps | 0 | 28 min | `make pnr-apb_regs` |
+| ordering table | mid, 40%, padded | 029fd95 | 47,133 | 5,885.1 um2 | 0 | +56.1 ps | +21.5 ps | 0 | 94 min | `make pnr-order_table PNR_CORES=4` |
+| read tracker | mid, 30%, unpadded | 029fd95 | 36,449 | 6,875.5 um2 | 9 | +19.6 ps | +17.6 ps (WC) | 0 | 73 min | `make pnr-read_tracker PNR_CORES=6` |
+| write tracker | mid, 30%, 8 um macro halo | 3b7e130 | 52,660 | 10,163.8 um2 | 17 | +32.9 ps | +29.2 ps | 0 | 80 min | `make pnr-write_tracker PNR_CORES=6` |
 
 Every row is a run of `make pnr-<unit>` at the mid build (16 write and 32
 read trackers) with the unit budgets of `syn/budgets` as committed in
-f7abd4b, and passed `syn/pnr_report.sh`. The RTL of these eight units has
-not changed since the commit given. The hold figure is the worst over both
-corners. Run times are the flow's own, with two threads on a machine shared
-with test runs and the other layout runs. The write tracker, read tracker
-and ordering table did not complete a layout on this RTL and SDC, and the
-laid-out units have not been timed together (see Known issues).
+f7abd4b, and passed `syn/pnr_report.sh`, so every unit of the block has
+a passing layout. The RTL, SDC and flow settings of each unit have not
+changed since the commit given. The first eight rows were not run again
+after the last RTL change, which touched only the write tracker. The hold
+figure is the worst over both corners. Run times are the flow's own, with
+two threads unless the command gives `PNR_CORES`, on a machine shared with
+test runs and the other layout runs. The laid-out units have not been
+timed together (see Known issues).
 
 | Gate-level check, small build netlist | Commit | Result | Measured by |
 |---|---|---|---|
@@ -268,45 +276,21 @@ reading, or a point that is not met. The tests that fail are listed in
   limitations). These figures are from the RTL before the read probe, the B
   wait for the last W beat and the R port's poison choice, and the units
   have not been synthesized alone at the full build since. The whole full
-  build meets the aim with +389.8 ps (`make synth-full` at 43b09bb).
-- There is no release 1.0. Layout is not finished (the next entry), and
-  the paths between units have not been timed after layout.
-- Layout is not finished. Eight of the eleven units passed `make
-  pnr-<unit>` with the present RTL and unit budgets (Measured results).
-  - The write tracker did not complete a layout in six attempts, three with
-    the SDC before the budgets and three on the present RTL with the
-    budgets. At 40% its global routing ended with 562 overflows, 366 of them
-    on M6, after the clock tree step had added 2,547 hold buffers, and at
-    30% with 1,330 overflows, 913 on M6. A macro halo of 10 um at 40% left
-    no room for the cells in macro placement. With an 8 um halo at 30%, the
-    present setting, it passed global routing without overflow (41,504
-    cells), with -58.3 ps setup at WC and no hold violation, and its
-    detailed routing did not end within the time given to the runs. The
-    setup miss is the path from `m_wb_ready` to `m_wb_valid` (below).
-  - The read tracker at 30% (33,497 cells) passed its clock tree step and
-    global routing without overflow, with +9.0 ps setup after global
-    routing. Its first detailed routing pass took 56 minutes and left
-    13,175 violations, and the run was stopped 19 minutes into the second
-    pass, because the passes left would not end within the time given to
-    the runs. Its three attempts at 40% before the budgets failed.
-  - The ordering table at 40% (45,377 cells, RTL unchanged since 4422927)
-    passed global routing without overflow with +51.4 ps setup. Its
-    detailed routing was ended twice for memory: once by the kernel, with
-    the machine short of memory and about 14 GB in the router, and once
-    stopped to leave the memory to the read tracker's run.
-  - The laid-out units have not been assembled, so no timing of the paths
-    between units after layout exists (see Microarchitecture, section
-    Known limitations).
-  - The probe's `wt_probe_free` port came after the budgets and takes the
-    default 600 ps in and out in the unit runs. `make sta-mid` times its
-    path in the whole mid netlist with the wire and skew allowance.
-- With the unit budgets two units miss the clock alone before placement at
-  the mid build: the write tracker by 52.5 ps, from `m_wb_ready` to
-  `m_wb_valid` on a path that starts and ends in the fabric port, and the
-  front end by 63.2 ps, into `m_rline_hold`, whose logic came after the
-  budgets. Every other unit meets it, the snoop engine with +13.3 ps (`make
-  synth-unit-mid-<unit>` at 43b09bb; see Microarchitecture, section Budgets
-  between units). The front end's layout with these budgets met setup.
+  build meets the aim with +389.8 ps (`make synth-full` at 029fd95).
+- There is no release 1.0. Every unit passes `make pnr-<unit>`, but the
+  laid-out units have not been assembled, so the paths between units have
+  not been timed after layout (see Microarchitecture, section Known
+  limitations), and hold between units is not met at the register-file
+  macros (below).
+- The probe's `wt_probe_free` port came after the budgets and takes the
+  default 600 ps in and out in the unit runs. `make sta-mid` times its path
+  in the whole mid netlist with the wire and skew allowance.
+- With the unit budgets one unit misses the clock alone before placement
+  at the mid build: the front end by 63.2 ps, into `m_rline_hold`, whose
+  logic came after the budgets. Every other unit meets it, the snoop engine
+  with +13.3 ps (`make synth-unit-mid-<unit>` at 43b09bb, the write tracker
+  at 3b7e130; see Microarchitecture, section Budgets between units). The
+  front end's layout with these budgets met setup.
 - Hold between units is not met at the register-file macros. A unit run
   does not see the skew between unit trees, and `make sta-mid` finds the
   macro write data of the write tracker, read tracker and reorder unit up
