@@ -117,11 +117,12 @@ from Debian packages when they are missing (as root or through sudo). It
 stops with an error when slang, bitwuzla or sby is not on the PATH, when
 Yosys has no `read_slang` command or when Verilator is older than 5, and
 then runs these six targets with one job per core. On a clean clone of
-commit 3b4f3b2 with an empty HOME it passed in 24 minutes with 8 jobs on 8
-cores: 350 tests passed and 0 failed with 8 reported as KNOWN, 27 mutants
-were killed, 1 proved equivalent and 2 waived, all 12 proofs passed with
-all 31 planted faults caught, and coverage passed. The commits after it
-change documents only.
+commit 029fd95 with an empty HOME it passed in 29 minutes with 8 jobs on 8
+cores, beside a layout run: 350 tests passed and 0 failed with 8 reported
+as KNOWN, 27 mutants were killed, 1 proved equivalent and 2 waived, all 12
+proofs passed with all 31 planted faults caught, and coverage passed
+(99.8% of lines, 99.0% of branches). The commits after it change documents
+only.
 
 These targets run outside CI:
 
@@ -199,10 +200,10 @@ at commit 3b4f3b2.
 | Cover points of the test plan | every one hit | all but the three listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants, 30 rows | every row caught, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 12 of 12 pass and all 31 planted faults are caught, readorder bounded at depth 8 and the other eleven unbounded | `make formal` |
-| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 68 s in the `.ci/run`, faults F16 to F21 caught | `make formal-proof-owner` |
-| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 6 s in the `.ci/run`, faults F30 to F34 caught | `make formal-proof-read` |
-| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 42 s in the `.ci/run`, F50 caught | `make formal-proof-readprogress` |
-| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 200 s in the `.ci/run`, F51 caught | `make formal-proof-ownerprogress` |
+| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 85 s in the `.ci/run`, faults F16 to F21 caught | `make formal-proof-owner` |
+| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 7 s in the `.ci/run`, faults F30 to F34 caught | `make formal-proof-read` |
+| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 54 s in the `.ci/run`, F50 caught | `make formal-proof-readprogress` |
+| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 244 s in the `.ci/run`, F51 caught | `make formal-proof-ownerprogress` |
 
 The proofs, their assumptions and their reach are described in the
 Verification plan, section Formal proofs.
