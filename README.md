@@ -117,8 +117,8 @@ from Debian packages when they are missing (as root or through sudo). It
 stops with an error when slang, bitwuzla or sby is not on the PATH, when
 Yosys has no `read_slang` command or when Verilator is older than 5, and
 then runs these six targets with one job per core. On a clean clone of
-commit 029fd95 with an empty HOME it passed in 29 minutes with 8 jobs on 8
-cores, beside a layout run: 350 tests passed and 0 failed with 8 reported
+commit dc06f59 with an empty HOME it passed in 47 minutes with 8 jobs on 8
+cores, beside five layout runs: 350 tests passed and 0 failed with 8 reported
 as KNOWN, 27 mutants were killed, 1 proved equivalent and 2 waived, all 12
 proofs passed with all 31 planted faults caught, and coverage passed
 (99.8% of lines, 99.0% of branches). The commits after it change documents
@@ -155,8 +155,9 @@ These targets run outside CI:
   negative setup or hold slack at WC or BC, or a missing or stale report
   (see Microarchitecture, section Layout). Each run uses `PNR_CORES`
   threads, two unless given. The write tracker's run peaked at 20.2 GB
-  with six threads, so the runs go one after the other on a machine of
-  24 GB.
+  with six threads, so `make pnr` runs the units one after the other.
+  Smaller units can be laid out side by side with `make -jN pnr-<unit>
+  pnr-<unit>`.
 - `make gate` runs `top_random_small` on the synthesized small-build netlist
   (`gate-test`) and checks in Icarus that the netlist, started from X, leaves
   reset with every control output known (`gate-reset`).
@@ -200,10 +201,10 @@ at commit 3b4f3b2.
 | Cover points of the test plan | every one hit | all but the three listed in `dv/coverage_exclusions` | `make coverage` |
 | Mutants, 30 rows | every row caught, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M06, M07) | `make mutants` |
 | Formal proofs at 4 write and 4 read trackers | every proof passes | 12 of 12 pass and all 31 planted faults are caught, readorder bounded at depth 8 and the other eleven unbounded | `make formal` |
-| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 85 s in the `.ci/run`, faults F16 to F21 caught | `make formal-proof-owner` |
-| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 7 s in the `.ci/run`, faults F30 to F34 caught | `make formal-proof-read` |
-| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 54 s in the `.ci/run`, F50 caught | `make formal-proof-readprogress` |
-| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 244 s in the `.ci/run`, F51 caught | `make formal-proof-ownerprogress` |
+| Exclusive ownership and write tracker life, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | unbounded (k-induction, depth 12), 113 s in the `.ci/run`, faults F16 to F21 caught | `make formal-proof-owner` |
+| Read tracker life, `iocb_read_tracker` alone | proved without a bound | unbounded (k-induction, depth 12), 8 s in the `.ci/run`, faults F30 to F34 caught | `make formal-proof-read` |
+| Read tracker progress, `iocb_read_tracker` alone | proved without a bound | freed within 26 cycles of allocation under a timely environment without error answers, k-induction depth 29, 50 s in the `.ci/run`, F50 caught | `make formal-proof-readprogress` |
+| Write tracker progress, `iocb_write_tracker` with `iocb_snoop_engine` | proved without a bound | an ordinary write retires within 49 cycles once its data is in and the ordering table lets it request and commit, k-induction depth 15, 363 s in the `.ci/run`, F51 caught | `make formal-proof-ownerprogress` |
 
 The proofs, their assumptions and their reach are described in the
 Verification plan, section Formal proofs.
@@ -224,28 +225,29 @@ path of each unit are in `build/synth/<build>/report.txt`.
 
 | Layout, ASAP7, 2.222 ns, WC and BC | Build and size | Commit | Cells | Area | Macros | Worst setup (WC) | Worst hold (BC) | DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| error unit | mid, 40%, padded | 6b8029c | 3,854 | 474.1 um2 | 0 | +300.0 ps | +31.7 ps | 0 | 12 min | `make pnr-error_unit` |
+| error unit | mid, 40%, padded | dc06f59 | 3,854 | 474.1 um2 | 0 | +300.0 ps | +31.7 ps | 0 | 21 min | `make pnr-error_unit` |
 | fabric port | mid, 20%, padded | 6b8029c | 15,814 | 2,062.8 um2 | 0 | +64.4 ps | +31.7 ps | 0 | 66 min | `make pnr-fabric_port` |
 | reorder unit | mid, 40%, padded | 6b8029c | 21,810 | 3,203.5 um2 | 1 | +196.2 ps | +16.3 ps | 0 | 79 min | `make pnr-resp_rob` |
 | front end | mid, 40%, padded | 6b8029c | 15,185 | 1,957.2 um2 | 0 | +4.0 ps | +26.3 ps | 0 | 80 min | `make pnr-axi_front` |
-| address map | mid, 40%, padded | 6b8029c | 5,084 | 519.5 um2 | 0 | +12.8 ps | +66.3 ps | 0 | 16 min | `make pnr-addr_map` |
-| maintenance and atomics | mid, 40%, padded | 6b8029c | 3,016 | 429.0 um2 | 0 | +214.8 ps | +32.0 ps | 0 | 30 min | `make pnr-maint_atomic` |
-| snoop engine | mid, 20%, padded | 6b8029c | 7,597 | 897.5 um2 | 0 | +24.7 ps | +39.1 ps | 0 | 28 min | `make pnr-snoop_engine` |
-| APB registers | mid, 40%, padded | 4422927 | 5,939 | 726.3 um2 | 0 | +215.4 ps | +30.6 ps | 0 | 28 min | `make pnr-apb_regs` |
+| address map | mid, 40%, padded | dc06f59 | 5,084 | 519.5 um2 | 0 | +12.8 ps | +66.3 ps | 0 | 24 min | `make pnr-addr_map` |
+| maintenance and atomics | mid, 40%, padded | dc06f59 | 3,016 | 429.0 um2 | 0 | +214.8 ps | +32.0 ps | 0 | 36 min | `make pnr-maint_atomic` |
+| snoop engine | mid, 20%, padded | dc06f59 | 7,597 | 897.5 um2 | 0 | +24.7 ps | +39.1 ps | 0 | 41 min | `make pnr-snoop_engine` |
+| APB registers | mid, 40%, padded | dc06f59 | 5,939 | 726.3 um2 | 0 | +215.4 ps | +30.6 ps | 0 | 46 min | `make pnr-apb_regs` |
 | ordering table | mid, 40%, padded | 029fd95 | 47,133 | 5,885.1 um2 | 0 | +56.1 ps | +21.5 ps | 0 | 94 min | `make pnr-order_table PNR_CORES=4` |
 | read tracker | mid, 30%, unpadded | 029fd95 | 36,449 | 6,875.5 um2 | 9 | +19.6 ps | +17.6 ps (WC) | 0 | 73 min | `make pnr-read_tracker PNR_CORES=6` |
 | write tracker | mid, 30%, 8 um macro halo | 3b7e130 | 52,660 | 10,163.8 um2 | 17 | +32.9 ps | +29.2 ps | 0 | 80 min | `make pnr-write_tracker PNR_CORES=6` |
 
 Every row is a run of `make pnr-<unit>` at the mid build (16 write and 32
 read trackers) with the unit budgets of `syn/budgets` as committed in
-f7abd4b, and passed `syn/pnr_report.sh`, so every unit of the block has
-a passing layout. The RTL, SDC and flow settings of each unit have not
-changed since the commit given. The first eight rows were not run again
-after the last RTL change, which touched only the write tracker. The hold
-figure is the worst over both corners. Run times are the flow's own, with
-two threads unless the command gives `PNR_CORES`, on a machine shared with
-test runs and the other layout runs. The laid-out units have not been
-timed together (see Known issues).
+f7abd4b, and passed `syn/pnr_report.sh`, so every unit of the block has a
+passing layout. The RTL, SDC and flow settings of each unit have not
+changed since the commit given. The five rows at dc06f59 ran together
+under one `make -j5`. The fabric port, reorder unit and front end were not
+run again after the last RTL change, which touched only the write
+tracker. The hold figure is the worst over both corners. Run times are the
+flow's own, with two threads unless the command gives `PNR_CORES`, on a
+machine shared with test runs and the other layout runs. The laid-out
+units have not been timed together (see Known issues).
 
 | Gate-level check, small build netlist | Commit | Result | Measured by |
 |---|---|---|---|
