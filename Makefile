@@ -200,9 +200,10 @@ synth: $(addprefix synth-,$(SYNTH_BUILDS))
 # have no rule of their own. Every call of the flow is given -j1, so that
 # make -jN runs several builds or units side by side without running the
 # steps of one of them in parallel.
-SYNTH_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_BUILD=$* REPO_DIR=$(CURDIR) \
-	WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/$* FLOW_HOME=$(FLOW_HOME)
+FLOW_MAKE = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk REPO_DIR=$(CURDIR) FLOW_HOME=$(FLOW_HOME)
+
+SYNTH_FLOW = $(FLOW_MAKE) SYNTH_BUILD=$* WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/$*
 
 $(SYNTH_TARGETS): synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
@@ -220,9 +221,7 @@ SYNTH_UNIT_TARGETS := $(foreach build,small mid full,$(addprefix synth-unit-$(bu
 unit_build = $(word 1,$(subst -, ,$(1)))
 unit_name = $(word 2,$(subst -, ,$(1)))
 
-SYNTH_UNIT_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk REPO_DIR=$(CURDIR) FLOW_HOME=$(FLOW_HOME) \
-	SYNTH_BUILD=$(call unit_build,$*) UNIT=$(call unit_name,$*) \
+SYNTH_UNIT_FLOW = $(FLOW_MAKE) SYNTH_BUILD=$(call unit_build,$*) UNIT=$(call unit_name,$*) \
 	WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/$*
 
 .PHONY: $(SYNTH_UNIT_TARGETS)
@@ -245,9 +244,7 @@ $(SYNTH_UNIT_TARGETS): synth-unit-%:
 # build is given with STA_NETLIST.
 STA_NETLIST ?= $(BUILD_DIR)/synth/mid/results/asap7/iocb_mid/base/1_2_yosys.v
 STA_LIBS = $$($(SYNTH_FLOW_mid) print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
-SYNTH_FLOW_mid = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_BUILD=mid REPO_DIR=$(CURDIR) \
-	WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/mid FLOW_HOME=$(FLOW_HOME)
+SYNTH_FLOW_mid = $(FLOW_MAKE) SYNTH_BUILD=mid WORK_HOME=$(CURDIR)/$(BUILD_DIR)/synth/mid
 STA_RUN = NETLIST=$(STA_NETLIST) RTL_TOP=rtl/iocb_top.v sta -no_init -exit syn/interunit.tcl
 
 .PHONY: sta-mid budgets
@@ -360,9 +357,7 @@ PNR_NAMES := $(foreach row,$(PNR_UNITS),$(word 1,$(subst :, ,$(row))))
 PNR_TARGETS := $(addprefix pnr-,$(PNR_NAMES))
 pnr_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_UNITS))))
 
-PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk REPO_DIR=$(CURDIR) FLOW_HOME=$(FLOW_HOME) \
-	UNIT=$* SYNTH_BUILD=$(call pnr_field,$*,2) \
+PNR_FLOW = $(FLOW_MAKE) UNIT=$* SYNTH_BUILD=$(call pnr_field,$*,2) \
 	UNIT_WRITE_TRACKERS=$(call pnr_field,$*,3) UNIT_READ_TRACKERS=$(call pnr_field,$*,4) \
 	UNIT_UTILIZATION=$(call pnr_field,$*,5) WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr/$*
 
