@@ -1656,14 +1656,6 @@ waiting atomic, which came after the budgets. The front end's layout with
 the same budgets met setup with +4.0 ps (README, layout table). The snoop
 engine has the least slack of the units that meet the clock.
 
-At 43b09bb the write tracker missed by 52.5 ps on the path from
-``m_wb_ready`` to ``m_wb_valid``, because a normal write-back was offered
-only in a cycle where the port could take it. That path started and ended
-at flops of the fabric port and crossed the write tracker without a flop,
-and the budgets of its two ports are set by other paths through them. Its
-valid now comes from the queue flops, and the port takes each write-back
-in the same cycle as before.
-
 The other delays are the same for every unit:
 
 =========================  =================================================
@@ -2160,10 +2152,8 @@ The write tracker holds 17 register-file macros, and the routes must climb
 over them. With a 2 um macro halo its global routing overflowed on M6 above
 the macros at 40% and at 30% utilization, and a 10 um halo at 40% left no
 room for the cells in macro placement. With an 8 um halo at 30%, the setting
-of ``syn/config.mk``, it routes without overflow. Its last setup miss was the
-path from ``m_wb_ready`` to ``m_wb_valid`` (see Budgets between units), which
-the RTL no longer has. Its worst setup path after layout runs from
-``wt_alloc_valid`` into a tracker entry.
+of ``syn/config.mk``, it routes without overflow. Its worst setup path after
+layout runs from ``wt_alloc_valid`` into a tracker entry.
 
 The read tracker is laid out at 30% as well, because at 40% its clock tree
 step could not place one of the dummy loads that balance its tree
