@@ -117,12 +117,12 @@ from Debian packages when they are missing (as root or through sudo). It
 stops with an error when slang, bitwuzla or sby is not on the PATH, when
 Yosys has no `read_slang` command or when Verilator is older than 5, and
 then runs these six targets with one job per core. On a clean clone of
-commit dc06f59 with an empty HOME it passed in 47 minutes with 8 jobs on 8
-cores, beside five layout runs: 350 tests passed and 0 failed with 8 reported
+commit 0468793 with an empty HOME it passed in 22 minutes with 8 jobs on 8
+cores and nothing else running: 350 tests passed and 0 failed with 8 reported
 as KNOWN, 27 mutants were killed, 1 proved equivalent and 2 waived, all 12
 proofs passed with all 31 planted faults caught, and coverage passed
-(99.8% of lines, 99.0% of branches). The commits after it change documents
-only.
+(99.8% of lines, 99.0% of branches). The commit after it changes only this
+paragraph.
 
 These targets run outside CI:
 
